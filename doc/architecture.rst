@@ -1,0 +1,345 @@
+.. ---------------------------------------------------------------------------
+.. architecture.rst : units, algorithms, memories and budgets
+.. ---------------------------------------------------------------------------
+
+================================
+Temagami-FEC architecture
+================================
+
+1. Design
+=========
+
+Temagami-FEC decodes NR polar codes for PDCCH blind search and PBCH and encodes
+UCI. The command processor fetches descriptors from two rings, the scheduler gives
+each decode job a slot of the channel LLR store, rate recovery fills the slot from
+the LLR buffer in memory, code construction builds the job's tables in an engine's
+next-job buffer, and the engine decodes. Results return to per-ring reorder buffers,
+and the command processor writes the records in ring order. A BP pass runs first on
+every candidate and hands its misses to the SCL decoder, so the two engines work on
+different candidates at once.
+
+The block diagram below shows the units and the main data flow.
+
+.. code-block:: text
+
+              APB4 ---> tmg_regs <------------------------------------+
+                            |                                         |
+   AXI4 <--> tmg_dma <--> tmg_cmd (rings, checks, reorder, records)   |
+               ^   ^          |                                       |
+               |   |          v                                       |
+               |   |     tmg_bsched (slots, groups, BP->SCL, watchdogs)
+               |   |      |         |            |          |         |
+               |   +-- tmg_ratercv  |            |          |      tmg_err
+               |          |         v            v          v         |
+               |          +--> tmg_llr_store --> tmg_bp   tmg_scl ----+
+               |               (SECDED slots)       ^     (tmg_sorter,
+               |                                    |      tmg_crc_*)
+               |                 tmg_codecon -------+--------+
+               +------------ tmg_uci_enc <----------+
+
+One clock (``clk``, 491.52 MHz, 2.034 ns) serves APB, AXI and the core. One
+synchronous active-low reset (``rst_n``) resets all control state.
+
+2. Units
+========
+
+Each unit is a directory under ``rtl/``. The units are listed in the following table.
+
+================  ==========================  ==================================================
+Directory         Modules                     Function
+================  ==========================  ==================================================
+``regs``          ``tmg_regs``                APB4 slave, ring registers, interrupt
+``cmd``           ``tmg_cmd`` and parts       Descriptor fetch, field checks, reorder buffers,
+                                              completion writer, abort-and-drain
+``dma``           ``tmg_dma`` and parts       AXI4 master, arbiters, realignment
+``bsched``        ``tmg_bsched``              Slots, dispatch, engine queues, priority
+``ratercv``       ``tmg_ratercv``             Rate recovery into a store slot
+``llr_store``     ``tmg_llr_store``           Channel LLR store, SECDED, port arbitration
+``codecon``       ``tmg_codecon``             Frozen set and code tables
+``scl``           ``tmg_scl`` and parts       SCL list decoder
+``sorter``        ``tmg_sorter``              16-to-8 selection network
+``crc``           ``tmg_crc_*``               CRC calculation, trackers, final check
+``common``        ``tmg_ram_*``, ``tmg_fifo``,  RAM wrappers, FIFO, SECDED
+                  ``tmg_secded_*``
+``top``           ``tmg_top``                 Top level
+================  ==========================  ==================================================
+
+The BP engine (``tmg_bp``), the UCI encoder (``tmg_uci_enc``) and the error unit
+(``tmg_err``) are planned units that the README lists as not yet built.
+
+3. Number formats
+=================
+
+The number formats are given in the following table. Saturation is symmetric: a value
+beyond the range is replaced by the nearest end of the range.
+
+=======================  ======  =============  =============================================
+Quantity                 Bits    Range          Notes
+=======================  ======  =============  =============================================
+LLR byte in memory       8       -128 to 127    Positive means bit 0
+Channel LLR              6       -31 to 31      Memory LLR saturated; shortened bits +31
+SCL internal LLR         8       -127 to 127    Every f and g result saturated
+BP message               7       -63 to 63      Frozen prior +63
+Path metric              10      0 to 1023      Unsigned, saturating
+=======================  ======  =============  =============================================
+
+The hard decision of an LLR x is 1 when x < 0 and 0 otherwise, so x = 0 decides 0.
+
+4. Rate recovery
+================
+
+4.1 Bit selection
+-----------------
+
+Rate recovery inverts the bit selection of TS 38.212 section 5.4.1.2. With N the mother
+code length, E the rate-matched length and K the decode K, the mode is repetition when
+E >= N, puncturing when E < N and 16K <= 7E, and shortening otherwise. Rate-matched bit
+e_j comes from circular-buffer position k(j): k = j mod N for repetition, k = j + N - E
+for puncturing, and k = j for shortening.
+
+4.2 Accumulation
+----------------
+
+Each input byte is first saturated to the channel range, -31 to 31. The accumulator
+holds one channel LLR per circular-buffer position, starts at 0, and receives the
+primary buffer's LLRs for j = 0 to E - 1 in that order, then the linked buffer's in the
+same order. Every add saturates to -31 to 31, so the result depends on the arrival order.
+The accumulator has 16 banks, and position k lies in bank k mod 16. A 16-byte beat is
+rotated so that LLR j goes to bank k(j) mod 16, so one beat writes each bank at most once.
+
+4.3 Drain
+---------
+
+After the last LLR, the accumulator is drained through the sub-block de-interleaver of
+TS 38.212 section 5.4.1.1 into the job's store slot in codeword order: codeword position
+d receives accumulator position k where d = J(k), J(k) = P(floor(32k/N)) N/32 + (k mod
+N/32). A position never written gets 0 when punctured (k < N - E) and +31 when shortened
+(k >= E). For N up to 256 two positions of one 16-LLR store row can fall in one bank, so
+the drain takes up to two cycles per row. Rate recovery also reports whether every
+recovered LLR of the slot is zero.
+
+5. Code construction
+====================
+
+5.1 Frozen set
+--------------
+
+The frozen set follows TS 38.212 sections 5.3.1.2 and 5.4.1.1. The reliability sequence
+restricted to positions below N is scanned from the least reliable end. Positions
+pre-frozen by rate matching are frozen first: for puncturing, the u-positions J(k) for k
+< N - E, and also every u-position below ceil(3N/4 - E/2) when E >= 3N/4, or below
+ceil(9N/16 - E/4) otherwise; for shortening, the u-positions J(k) for k >= E. Of the
+remaining positions, the K most reliable carry information (K + n_PC for UCI), and the rest
+are frozen.
+
+5.2 Tables
+----------
+
+Code construction writes three tables into an engine's next-job buffer. They are given in
+the following table.
+
+=========  ================  =============================================================
+Table      Entries           Content
+=========  ================  =============================================================
+Frozen     N/16 rows of 16   Bit b of row r is 1 when u-position 16r + b is frozen
+Info       K entries         Entry j is the j-th information position in increasing
+                             u-position order (decoding order)
+Constant   1 entry           24-bit initial parity accumulator
+=========  ================  =============================================================
+
+An info entry has 33 bits: bit 32 ``IS_CRC``, bits 31:24 ``INDEX`` and bits 23:0
+``COLUMN``. The DL input-bit interleaver of TS 38.212 section 5.3.1.1 (I_IL = 1, used for
+DCI and PBCH) places bit c_PI(j) at information position j. When PI(j) < A the entry
+carries a payload bit: ``INDEX`` = PI(j) and ``COLUMN`` is the CRC column of payload bit
+PI(j). Otherwise it carries parity bit t = PI(j) - A: ``IS_CRC`` = 1, ``INDEX`` = t and
+``COLUMN`` = 0.
+
+The parity bits p_0 to p_23 of CRC24C are linear in the payload. With p_t the coefficient of
+x^(23 - t) of the parity polynomial, the column of payload bit a_i has bit t equal to the
+coefficient of x^(23 - t) in x^(A + 23 - i) mod g_CRC24C(x). The constant is the parity of the
+all-zero payload: for DCI it is the contribution of the 24 leading ones, the sum of x^m mod
+g_CRC24C(x) for m = A + 24 to A + 47, and for PBCH it is 0.
+For any payload, p = constant XOR the columns of the payload bits that are 1.
+
+For DCI, parity bits 8 to 23 are scrambled with the RNTI: the transmitted bit is
+p_t XOR RNTI[23 - t], RNTI bit 15 being its most significant bit.
+
+6. SCL decoding
+===============
+
+6.1 Tree and leaf nodes
+-----------------------
+
+The decoder follows the successive-cancellation order on the code tree of the frozen
+mask. A node covers u-positions s to s + Nv - 1 and is classified in this order:
+
+1. Rate-0: every position frozen, any size.
+2. Rate-1: every position information, Nv <= 32.
+3. Repetition: every position frozen except the last, 2 <= Nv <= 32.
+4. SPC: every position information except the first, 4 <= Nv <= 32.
+5. Otherwise the node is split into its left and right halves, left first.
+
+A node of one position is Rate-0 or Rate-1. The leaf decision is made on the node's
+input LLR vector alpha (Nv values) in the codeword domain of the node, and the u-domain
+bits of a Rate-1 or SPC node are the polar transform of its codeword-domain decisions.
+
+6.2 f and g
+-----------
+
+The left child's LLRs are f(a, b) = sign(a) sign(b) min(|a|, |b|) of the pair (a, b) =
+(alpha_i, alpha_(i+Nv/2)). The right child's LLRs are g(a, b, beta) = b + a when the left
+child's codeword-domain partial sum beta_i is 0, and b - a when it is 1, saturated to
+-127 to 127. Channel LLRs enter the root sign-extended to 8 bits.
+
+6.3 Paths and metrics
+---------------------
+
+The decoder keeps up to L paths in slots 0 to L - 1. A job starts with one path in slot 0,
+metric 0, and an offset register OFS = 0. A decision that disagrees with the hard decision of
+its LLR alpha adds |alpha| to the path's metric. Every metric update of the live paths
+computes, for path p with cost D,
+
+    M_p <- min(1023, M_p - OFS + D)
+
+and then sets OFS to 0. After every sort OFS is set to the metric of the first survivor,
+which is the smallest, so the normalization is folded into the next update and
+M_p - OFS is never negative. The reported metric is M_p - OFS of the chosen path.
+
+6.4 Splits and the sorter
+-------------------------
+
+A split step gives every live path p two candidates with indices 2p (keep) and 2p + 1
+(the alternative), each with value min(1023, M_p - OFS + D). The sorter returns the L
+smallest valid candidates ordered by (value, index), so ties go to the lower index.
+Survivor j takes slot j, copies its parent's decided bits, partial sums, LLR pointers and
+CRC state, applies its own decision, and takes the candidate value as its metric; OFS
+becomes the value of survivor 0. Every split step is one sort.
+
+6.5 Leaf rules
+--------------
+
+The leaf rules are given in the following table, for each live path and with alpha that
+path's node LLRs. Positions are ordered by reliability, |alpha| ascending with ties to the
+lower position; i_1 is the least reliable and i_t the t-th.
+
+============  =================================================================================
+Leaf          Rule
+============  =================================================================================
+Rate-0        All bits 0. One update with D = sum of |alpha_i| over alpha_i < 0. No sort.
+Rate-1        Bits = hard decisions (no cost). Then for t = 1 to min(L - 1, Nv), one split
+              step: keep, or flip bit i_t with D = |alpha_(i_t)|.
+Repetition    One split step: all zeros with D = sum of |alpha_i| over alpha_i < 0 (index 2p),
+              all ones with D = sum of alpha_i over alpha_i > 0 (index 2p + 1).
+SPC           Bits = hard decisions; if their parity is odd, bit i_1 is flipped with one update
+              D = |alpha_(i_1)|. Then for t = 2 to min(L, Nv), one split step: keep, or flip
+              bits i_t and i_1 with D = |alpha_(i_t)| + |alpha_(i_1)| when bit i_1 equals its
+              hard decision, or D = |alpha_(i_t)| - |alpha_(i_1)| when it does not.
+============  =================================================================================
+
+With L = 1 the same rules apply: a Rate-1 node takes no split, an SPC node takes only its
+parity update, and a repetition node keeps the better of its two candidates, zeros on a tie.
+
+6.6 Distributed CRC
+-------------------
+
+Each path carries a 24-bit accumulator, initialized to the constant of section 5.2, and an
+RNTI-alive mask with one bit per RNTI of the job, initially all set. When a leaf completes
+(after its last split or update), every live path takes the leaf's information bits in
+increasing u-position order with their info entries. A payload bit that is 1 XORs its
+``COLUMN`` into the accumulator. A parity bit t is compared with accumulator bit t after all
+payload bits of the leaf are folded: for PBCH, and for DCI bits 0 to 7, a mismatch kills the
+path; for DCI bits 8 to 23, a mismatch with accumulator bit t XOR RNTI_r[23 - t] clears alive
+bit r, and the path dies when its mask is empty. The interleaver places every parity bit after
+the payload bits that it covers, so this equals a check at the bit. A killed path leaves its
+slot invalid, the sorter ignores it, and OFS is unchanged. When no path is left the job ends
+at once as not found.
+
+6.7 Final selection
+-------------------
+
+After the last leaf the live path with the smallest metric is chosen, the lowest slot on a
+tie, and its matched RNTI is the lowest index of its alive mask. The payload a_0 to a_(A-1)
+(A = K - 24) is de-interleaved by ``INDEX``. The CRC unit recomputes CRC24C of the payload
+(with the 24 leading ones for DCI) and compares it with the decided parity bits, descrambled
+with the matched RNTI for DCI. A match reports the payload as found; a mismatch reports not
+found and counts an internal error.
+
+7. BP decoding
+==============
+
+The BP pass, its scaled min-sum equations, round-trip schedule and termination classes
+follow the plan and the survey of belief-propagation decoding of polar codes. It is not
+part of the current build.
+
+8. Memories
+===========
+
+Arrays over 4,096 bits go through the RAM wrapper to an ASAP7 macro; smaller arrays are
+registers behind the same wrapper. The memories are listed in the following table.
+
+=========================  =========================  =====================================
+Memory                     Size                       Implementation
+=========================  =========================  =====================================
+Channel LLR store          256 rows x 104 bits        ``fakeram_256x128``, SECDED per row
+DMA read buffer            128 beats x 128 bits       two ``fakeregfile_128x64``
+Rate-recovery accumulator  16 banks x 32 x 6 bits     registers
+SCL LLR memory             8 paths x 4,096 bits       registers
+SCL tables                 two sets (active, next)    registers
+Reliability sequence       1,024 x 10 bits            generated constant table
+=========================  =========================  =====================================
+
+The store holds slot s, row r at address 32s + r. A row holds the channel LLRs of codeword
+positions 16r to 16r + 15, position 16r + b in data bits 6b + 5 to 6b. The SECDED code is
+defined in ``rtl/common/README.rst``.
+
+The SCL LLR memory holds, for each path and tree stage, one physical block. A path writes
+only its own block, and a pointer memory maps (path, stage) to the block that the path reads.
+After a sort each survivor copies its parent's pointers, so no LLR moves. No live path's
+pointer refers to a block that was overwritten after the pointer was set.
+
+9. Unit interfaces
+==================
+
+Internal streams use valid and ready, with the payload held stable while valid is high and
+ready is low. The job and result buses use the field positions ``J_*`` and ``Q_*`` of
+``rtl/include/tmg_defs.vh``.
+
+9.1 DMA clients
+---------------
+
+A read client sends a request (``addr``, ``bytes``) and receives ceil(bytes/16) beats in
+order. Beat i holds buffer bytes 16i to 16i + 15, byte 16i + m in data bits 8m + 7 to 8m,
+and bytes past the end are 0. ``rsp_err`` is valid with ``rsp_last`` and holds the first
+non-OKAY response of the request, or OKAY. Every request delivers all of its beats, so a
+client that abandons a job still takes them. A write client sends a request (``addr``,
+16-byte aligned, and ``beats``) followed by its beats with strobes, and receives one response
+holding the first non-OKAY ``BRESP`` of the request's bursts. The read clients, highest
+priority first, are high-priority descriptors, LLRs, normal descriptors and UCI payloads; the
+write clients are records and UCI output.
+
+9.2 Scheduler, rate recovery and store
+--------------------------------------
+
+The scheduler starts rate recovery with a slot, the buffer addresses, E, log2 N, K and the
+link flag, and receives a done with the read status and the all-zero flag. Rate recovery writes
+store rows (slot, row, 96 data bits). Each engine loader reads rows (slot, row) and receives,
+``STORE_RD_LATENCY`` cycles after its request is accepted, the corrected data with corrected
+and uncorrectable flags.
+
+9.3 Code construction and engines
+---------------------------------
+
+The scheduler asks code construction for a target engine's tables when that engine's
+next-job buffer is free. Code construction writes the tables through one write port (target,
+table select, address, 33 data bits) and signals done. The scheduler then offers the job to the
+engine (slot, list size, log2 N, K, type, RNTI count and RNTIs) only when the job's slot is
+full. Accepting the job swaps the engine's next and active table sets. The engine returns one
+result per accepted job (status, found, RNTI index, metric, payload), including an aborted one.
+
+10. Budgets
+===========
+
+The SCL latency target is at most 1,200 cycles from the last LLR stored to the decision for
+N = 512, K = 164, L = 8, with BP off. The plan's split of that budget is: channel copy 32, f
+and g steps 206, 124 splits at 4 cycles 496, leaf work 260, final selection and check 20,
+1,014 cycles in all. The occasion target is 48 candidates within 61,440 cycles.

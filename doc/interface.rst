@@ -1,0 +1,557 @@
+.. ---------------------------------------------------------------------------
+.. interface.rst : ports, registers, descriptors and records
+.. ---------------------------------------------------------------------------
+
+=====================================
+Temagami-FEC interface specification
+=====================================
+
+1. Overview
+===========
+
+Temagami-FEC is a polar decoder and encoder for 5G NR control channels. Firmware
+places 64-byte descriptors in two rings in system memory, the block fetches them
+over its AXI4 master, reads the 8-bit channel LLRs that the demapper wrote, decodes
+or encodes, and writes one 32-byte completion record per descriptor into a
+completion ring. Registers are reached over APB4, and one level interrupt reports
+records, drained rings and errors.
+
+The block has one clock and one reset. Everything in this document is what is seen
+at the ports, so a testbench can check the block from it alone. Number formats and
+algorithms that decide bit-exact results are given in the architecture document
+(*Temagami-FEC architecture*), sections 4 to 6.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The top-level module is ``tmg_top``. Its ports are listed in the following table.
+The AXI address width is the parameter ``ADDR_W`` (default 40).
+
+=====================  =====  ==========  ==================================================
+Port                   Dir    Width       Description
+=====================  =====  ==========  ==================================================
+``clk``                in     1           Clock, 491.52 MHz
+``rst_n``              in     1           Synchronous reset, active low
+``s_apb_psel``         in     1           APB select
+``s_apb_penable``      in     1           APB enable
+``s_apb_pwrite``       in     1           APB write
+``s_apb_paddr``        in     12          APB byte address
+``s_apb_pwdata``       in     32          APB write data
+``s_apb_pstrb``        in     4           APB write strobes
+``s_apb_pprot``        in     3           APB protection (not checked)
+``s_apb_prdata``       out    32          APB read data
+``s_apb_pready``       out    1           APB ready
+``s_apb_pslverr``      out    1           APB error
+``m_axi_awid``         out    4           Write ID, always 0
+``m_axi_awaddr``       out    ADDR_W      Write address
+``m_axi_awlen``        out    8           Burst length minus one, at most 15
+``m_axi_awsize``       out    3           Always 4 (16 bytes)
+``m_axi_awburst``      out    2           Always INCR
+``m_axi_awlock``       out    1           Always 0
+``m_axi_awcache``      out    4           Always 4'b0011
+``m_axi_awprot``       out    3           Always 3'b000
+``m_axi_awqos``        out    4           Always 0
+``m_axi_awvalid``      out    1
+``m_axi_awready``      in     1
+``m_axi_wdata``        out    128
+``m_axi_wstrb``        out    16
+``m_axi_wlast``        out    1
+``m_axi_wvalid``       out    1
+``m_axi_wready``       in     1
+``m_axi_bid``          in     4           Ignored
+``m_axi_bresp``        in     2
+``m_axi_bvalid``       in     1
+``m_axi_bready``       out    1
+``m_axi_arid``         out    4           Read ID, always 0
+``m_axi_araddr``       out    ADDR_W
+``m_axi_arlen``        out    8           At most 15
+``m_axi_arsize``       out    3           Always 4
+``m_axi_arburst``      out    2           Always INCR
+``m_axi_arlock``       out    1           Always 0
+``m_axi_arcache``      out    4           Always 4'b0011
+``m_axi_arprot``       out    3           Always 3'b000
+``m_axi_arqos``        out    4           Always 0
+``m_axi_arvalid``      out    1
+``m_axi_arready``      in     1
+``m_axi_rid``          in     4           Ignored
+``m_axi_rdata``        in     128
+``m_axi_rresp``        in     2
+``m_axi_rlast``        in     1
+``m_axi_rvalid``       in     1
+``m_axi_rready``       out    1
+``irq``                out    1           Level interrupt
+=====================  =====  ==========  ==================================================
+
+2.2 Reset
+---------
+
+``rst_n`` is sampled on the rising edge of ``clk`` and resets every control register
+of the block. While ``rst_n`` is low, ``s_apb_pready`` is low, every AXI ``VALID``
+output and every AXI ``READY`` output is low, and ``irq`` is low, so no port accepts
+or offers a transfer. An APB access whose setup phase is the first cycle after
+``rst_n`` rises completes normally, with the reset values of section 3.
+
+``rst_n`` is also the reset of the attached AXI interconnect and memory. No response
+to a request issued before a reset reaches the block after it, and the block does not
+expect one. The block has one clock domain, so no domain is reset alone. Datapath
+storage (LLR arrays, messages, tables) is not reset, and no output depends on its
+contents before they are written.
+
+2.3 APB4 slave
+--------------
+
+Every register is 32 bits wide at a word address. The slave has no wait states:
+``s_apb_pready`` is high in every access phase once reset has ended. ``PSTRB`` selects
+the bytes written in a read-write register; a write with ``PSTRB`` of zero changes
+nothing. ``PPROT`` is not checked. ``s_apb_pslverr`` is raised in the access phase in
+these cases, and the write is then ignored:
+
+* the address is not in the register map (a read returns 0),
+* the address is not word aligned (``paddr[1:0]`` not zero),
+* a ring register other than ``PI`` or ``CQ_CI`` is written while its ring is enabled
+  and not drained (section 3.5),
+* a ``SIZE`` value outside 2 to 1024, or a ``PI`` or ``CQ_CI`` value not below the
+  ring's size, is written.
+
+A write to a read-only register is ignored without an error. Reserved bits read 0
+and ignore writes.
+
+2.4 AXI4 master
+---------------
+
+All reads use ARID 0 and all writes AWID 0. Bursts are INCR with 16-byte beats, at
+most 16 beats long, aligned to 16 bytes, and never cross a 4 KB boundary. At most 8
+read bursts are in flight. ``m_axi_rready`` and ``m_axi_bready`` are high whenever
+the block has a request outstanding, because a read is only issued when its
+destination has room for all of its beats. Each channel can carry one beat per cycle
+when the slave allows. Write data follows the write addresses in order.
+
+A response of ``SLVERR`` or ``DECERR`` ends the job that caused it, with the status
+code of section 6.2, and the data of an error beat is discarded. The block never
+issues exclusive or locked accesses.
+
+2.5 Interrupt
+-------------
+
+``irq`` is the OR of the bits of ``IRQ_STATUS`` that are set in ``IRQ_ENABLE``. It is
+a level signal, registered, and low in reset.
+
+3. Registers
+============
+
+3.1 Register map
+----------------
+
+The registers are listed in the following table. Access types: RW read-write, RO
+read-only, W1C write 1 to clear, W1S write 1 to set (reads 0).
+
+=========  ================  ======  ===========  ==========================================
+Address    Name              Access  Reset        Description
+=========  ================  ======  ===========  ==========================================
+0x000      ``ID``            RO      0x544D4701   Block identifier and version
+0x004      ``CTRL``          RW      0            Ring enables and abort requests
+0x008      ``STATUS``        RO      0            Ring and block state
+0x00C      ``IRQ_STATUS``    W1C     0            Pending interrupt causes
+0x010      ``IRQ_ENABLE``    RW      0            Interrupt enables
+0x020      ``HP_BASE_LO``    RW      0            High-priority ring base [31:6], bits 5:0 read 0
+0x024      ``HP_BASE_HI``    RW      0            High-priority ring base [39:32] in bits 7:0
+0x028      ``HP_SIZE``       RW      0            Entries, 2 to 1024 (0: not set up)
+0x02C      ``HP_PI``         RW      0            Producer index (written by firmware)
+0x030      ``HP_CI``         RO      0            Consumer index (next descriptor to fetch)
+0x040      ``NP_BASE_LO``    RW      0            Normal ring base [31:6]
+0x044      ``NP_BASE_HI``    RW      0            Normal ring base [39:32]
+0x048      ``NP_SIZE``       RW      0            Entries, 2 to 1024
+0x04C      ``NP_PI``         RW      0            Producer index
+0x050      ``NP_CI``         RO      0            Consumer index
+0x060      ``CQ_BASE_LO``    RW      0            Completion ring base [31:5], bits 4:0 read 0
+0x064      ``CQ_BASE_HI``    RW      0            Completion ring base [39:32]
+0x068      ``CQ_SIZE``       RW      0            Entries, 2 to 1024
+0x06C      ``CQ_PI``         RO      0            Next record slot (written by the block)
+0x070      ``CQ_CI``         RW      0            Consumer index (written by firmware)
+0x080      ``BP_SHIFT``      RW      1            BP input shift, 0 to 2 (bits 1:0)
+0x084      ``BP_STABLE``     RW      2            ``STABLE_ITERS``, bits 5:0
+0x088      ``BP_OSC``        RW      2            ``OSC_REPEATS``, bits 5:0
+0x08C      ``BP_NOPROG``     RW      4            ``NO_PROGRESS_ITERS``, bits 5:0
+0x090      ``WDOG_BP``       RW      0x01000      BP watchdog limit in cycles, bits 19:0
+0x094      ``WDOG_SCL``      RW      0x02000      SCL watchdog limit in cycles, bits 19:0
+0x098      ``WDOG_UCI``      RW      0x04000      UCI watchdog limit in cycles, bits 19:0
+0x0A0      ``ECC_CORR``      RO      0            Corrected store errors, saturating 32-bit count
+0x0A4      ``ECC_UNCORR``    RO      0            Uncorrectable store errors, saturating count
+0x0A8      ``ECC_FIRST``     RO      0            First error: valid, slot, row, syndrome
+0x0AC      ``ECC_INJECT``    RW      0            Error injection into the store
+0x0B0      ``INTERNAL_ERR``  RO      0            Final CRC recheck mismatches, saturating
+=========  ================  ======  ===========  ==========================================
+
+Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
+Section 9 of this document lists which of them the current build implements.
+
+3.2 CTRL
+--------
+
+The fields of ``CTRL`` are given in the following table.
+
+=====  ============  ======  ====================================================
+Bit    Field         Access  Description
+=====  ============  ======  ====================================================
+0      ``HP_EN``     RW      High-priority ring enabled
+1      ``NP_EN``     RW      Normal ring enabled
+8      ``HP_ABORT``  W1S     Start abort-and-drain of the high-priority ring
+9      ``NP_ABORT``  W1S     Start abort-and-drain of the normal ring
+=====  ============  ======  ====================================================
+
+Writing 1 to an abort bit clears the ring's enable bit in the same cycle and starts
+the drain (section 5.6). While a ring is aborting, writes to its enable bit are
+ignored. Setting an enable bit clears the ring's drained bit.
+
+3.3 STATUS
+----------
+
+The fields of ``STATUS`` are given in the following table.
+
+=====  ===============  ============================================================
+Bit    Field            Description
+=====  ===============  ============================================================
+0      ``HP_BUSY``      The high-priority ring has accepted jobs without a record
+1      ``NP_BUSY``      The normal ring has accepted jobs without a record
+2      ``HP_DRAINED``   Abort of the high-priority ring has completed
+3      ``NP_DRAINED``   Abort of the normal ring has completed
+4      ``HALTED``       Both rings are halted after a completion-write error
+5      ``FATAL``        A completion record could not be written
+6      ``CQ_FULL``      The completion ring is full and the writer waits
+7      ``HP_ABORTING``  Abort of the high-priority ring is in progress
+8      ``NP_ABORTING``  Abort of the normal ring is in progress
+=====  ===============  ============================================================
+
+``HALTED`` and ``FATAL`` are cleared only by reset.
+
+3.4 IRQ_STATUS and IRQ_ENABLE
+-----------------------------
+
+Both registers have the bits in the following table.
+
+=====  ===============  ==============================================================
+Bit    Field            Set when
+=====  ===============  ==============================================================
+0      ``RECORD``       A completion record is visible (after its phase write response)
+1      ``HP_DRAINED``   ``STATUS.HP_DRAINED`` rises
+2      ``NP_DRAINED``   ``STATUS.NP_DRAINED`` rises
+3      ``FATAL``        ``STATUS.FATAL`` rises
+4      ``ECC_UNCORR``   An uncorrectable store error is found
+5      ``ECC_CORR``     A correctable store error is found
+6      ``WATCHDOG``     An engine watchdog expires
+7      ``INTERNAL``     ``INTERNAL_ERR`` counts
+=====  ===============  ==============================================================
+
+When a W1C write and a new event hit the same bit in the same cycle, the event wins
+and the bit stays set.
+
+3.5 Rings
+---------
+
+Each ring is an array of ``SIZE`` entries starting at its base address. A descriptor
+ring holds 64-byte descriptors and its base is 64-byte aligned. The completion ring
+holds 32-byte records and its base is 32-byte aligned. The low address bits of a base
+register read 0 and ignore writes.
+
+A descriptor ring is empty when ``CI`` equals ``PI``. Firmware writes descriptors at
+``PI`` and then advances ``PI`` (modulo ``SIZE``), so at most ``SIZE`` - 1 descriptors
+are outstanding. The block fetches the descriptor at ``CI`` while the ring is enabled,
+not aborting, not halted, not empty, and its reorder buffer has a free entry, and
+advances ``CI`` when the descriptor has been read. A fetched descriptor slot can be
+reused by firmware at once.
+
+The block writes records at ``CQ_PI`` and advances it. The completion ring is full when
+``CQ_PI`` + 1 equals ``CQ_CI`` modulo ``CQ_SIZE``; the writer then waits. Firmware
+advances ``CQ_CI`` past the records that it has read.
+
+Writing ``BASE_LO``, ``BASE_HI`` or ``SIZE`` of a ring sets that ring's ``PI`` and
+``CI`` to 0. For the completion ring it also sets ``CQ_PI`` and ``CQ_CI`` to 0 and the
+phase to 1. These writes are accepted only while the ring is disabled or drained (for
+the completion ring, while both descriptor rings are disabled or drained and no record
+is pending); otherwise they raise ``PSLVERR`` and are ignored.
+
+4. Descriptors
+==============
+
+4.1 Layout
+----------
+
+A descriptor is 64 bytes, 16 little-endian 32-bit words. Its fields are given in the
+following table. Reserved bits must be 0 and are ignored.
+
+=====  ========  ==============  ===============================================================
+Word   Bits      Field           Description
+=====  ========  ==============  ===============================================================
+0      3:0       ``TYPE``        1 DCI candidate, 2 PBCH, 3 UCI encode
+0      4         ``OCC_START``   First descriptor of a blind-search occasion
+0      5         ``LINK``        Combine with the linked buffer at ``LINK_ADDR``
+0      6         ``BP_EN``       Run the BP pass first
+0      9:8       ``TERM``        BP termination: 0 G-matrix, 1 CRC, 2 both, 3 reserved
+0      11:10     ``LIST``        log2 of the list size (L = 1, 2, 4, 8)
+0      15:12     ``LOG2N``       log2 of the mother code length N
+0      31:16     ``TAG``         Copied into the record
+1      10:0      ``K``           Decode: K including the 24 CRC bits. UCI: payload size A
+1      29:16     ``E``           Rate-matched length in bits
+2      5:0       ``BP_ITER``     BP iteration cap, 1 to 63
+2      12:8      ``BP_SCALE``    BP scaling factor in 1/16 steps, 1 to 16
+2      18:16     ``RNTI_CNT``    Number of RNTIs, 1 to 4 (DCI)
+2      29:24     ``OCC_CNT``     Candidates in the occasion, 1 to 48 (with ``OCC_START``)
+3      7:0       ``CCE``         First CCE of the candidate
+3      12:8      ``AGG``         Aggregation level
+4      15:0      ``RNTI0``
+4      31:16     ``RNTI1``
+5      15:0      ``RNTI2``
+5      31:16     ``RNTI3``
+6, 7   39:0      ``IN_ADDR``     LLR buffer (decode) or payload buffer (UCI); word 7 holds bits 39:32
+8, 9   39:0      ``LINK_ADDR``   Linked candidate's LLR buffer
+10,11  39:0      ``OUT_ADDR``    UCI output buffer, 16-byte aligned
+=====  ========  ==============  ===============================================================
+
+4.2 Buffers
+-----------
+
+A decode job reads ``E`` bytes at ``IN_ADDR``: byte j is the signed 8-bit LLR of the
+rate-matched bit e_j, positive for bit 0. A linked job also reads ``E`` bytes at
+``LINK_ADDR``. A UCI job reads ceil(A/8) bytes at ``IN_ADDR``, payload bit a_i being
+bit i mod 8 of byte i/8, and writes ceil(E/8) bytes at ``OUT_ADDR``, coded bit f_j
+(after the channel interleaver, code blocks concatenated) being bit j mod 8 of byte
+j/8. Unused bits of the last output byte are written as 0, and the remaining bytes of
+its 16-byte beat are not written (their strobes are low). Buffers other than the UCI
+output have any byte alignment.
+
+4.3 Field checks
+----------------
+
+Every fetched descriptor is checked before it is accepted for processing. The checks
+run in the order of the following table, and the first that fails sets the record's
+status. A rejected descriptor still gets a record in ring order, and it never starts a
+job.
+
+====  ========================  ========================================================
+No.   Status                    Failing condition
+====  ========================  ========================================================
+1     ``ERR_TYPE`` 0x10         ``TYPE`` not 1, 2 or 3; DCI on the normal ring; PBCH or
+                                UCI on the high-priority ring
+2     ``ERR_N`` 0x11            decode ``LOG2N`` outside 5 to 9; UCI outside 5 to 10
+3     ``ERR_K`` 0x12            DCI K outside 36 to 164; PBCH K not 56; UCI A outside
+                                12 to 1706
+4     ``ERR_E`` 0x13            E = 0 or E > 8192
+5     ``ERR_K_N`` 0x14          decode K > N
+6     ``ERR_K_E`` 0x15          decode K > E
+7     ``ERR_UCI_CB`` 0x16       UCI code-block rule of section 4.4 fails
+8     ``ERR_OCC`` 0x17          ``OCC_START`` with ``OCC_CNT`` outside 1 to 48
+9     ``ERR_RNTI`` 0x18         DCI with ``RNTI_CNT`` outside 1 to 4
+10    ``ERR_TERM`` 0x19         decode job with ``TERM`` = 3
+11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` and ``BP_ITER`` = 0, or
+                                ``BP_SCALE`` outside 1 to 16
+12    ``ERR_LINK`` 0x1B         ``LINK`` on a PBCH or UCI job
+13    ``ERR_ALIGN`` 0x1C        UCI ``OUT_ADDR`` not 16-byte aligned
+14    ``ERR_OCC_VISIBLE`` 0x1D  ``OCC_START`` with ``OCC_CNT`` larger than the number of
+                                descriptors visible when it is fetched (``PI`` - ``CI``
+                                modulo ``SIZE``, counting this one)
+====  ========================  ========================================================
+
+Fields that a job type does not use are not checked (for example ``RNTI_CNT`` of a
+PBCH job, or ``OCC_START`` on the normal ring, which is ignored). N is taken from the
+descriptor as given; firmware chooses it by the standard's rule, and the block does
+not recompute it. After an ``ERR_OCC_VISIBLE`` start descriptor, the visible
+descriptors of that occasion are processed ungrouped.
+
+4.4 UCI code-block rule
+-----------------------
+
+For a UCI job the block derives the code-block parameters of TS 38.212 sections 5.2.1
+and 6.3.1.2.1 from A and E: C = 2 when A >= 1013, or when A >= 360 and E >= 1088, else
+C = 1. The CRC length L is 6 for A from 12 to 19 and 11 otherwise, and n_PC is 3 for A
+from 12 to 19 and 0 otherwise. K_r = ceil(A/C) + L and E_r = floor(E/C). The job is
+rejected with ``ERR_UCI_CB`` unless K_r + n_PC <= N, K_r + n_PC <= E_r and
+E_r <= 8192.
+
+5. Operation
+============
+
+5.1 Decode jobs
+---------------
+
+A DCI candidate is decoded with the list size, BP settings and termination mode of its
+descriptor, and each of its RNTIs is tried. PBCH jobs use CRC24C without leading ones
+and without RNTI scrambling, and their payload A = 32. A decode job whose recovered
+LLRs are all zero completes as not found without running an engine, because an all-zero
+codeword passes the PBCH CRC (a blanked occasion).
+
+5.2 Records
+-----------
+
+Every accepted descriptor yields exactly one record. The records of one descriptor ring
+appear in the completion ring in that ring's order. Records of the two rings interleave
+in the order in which they complete, and this order between rings is free. Each record
+carries its ring and the ring's 16-bit sequence number, which counts fetched descriptors
+from 0 after reset, so a testbench matches records by ring and sequence number.
+
+A record is written in two steps, so that a poller never sees a half-written record:
+first all 32 bytes with the phase bit inverted (the value the slot held on the previous
+pass), then, after that write's response, the first 32-bit word again with the correct
+phase bit (a one-beat burst with ``WSTRB`` = 0x000F). ``IRQ_STATUS.RECORD`` rises after
+the second write's response. ``CQ_PI`` advances after the second response. The phase is
+1 on the first pass over the ring and inverts at each wrap, so firmware that initializes
+the ring to zero sees a new record when the phase bit differs from its previous pass.
+
+A UCI record is written only after the write responses of the job's output buffer.
+
+5.3 Blind-search occasions
+--------------------------
+
+The first descriptor of an occasion has ``OCC_START`` and the number of candidates in
+``OCC_CNT``. Firmware makes every descriptor of the occasion visible (advances
+``PI``) before it advances ``PI`` past the start descriptor, and does not change a
+descriptor once visible. Candidates whose LLR buffer address, ``CCE``, ``AGG``,
+``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE`` and ``TERM``
+are equal form one decode group with the union of their RNTIs, up to four distinct
+RNTIs; the first in ring order leads. Linked candidates and rejected descriptors are
+never grouped. Every member's record reports a match only for an RNTI in its own list,
+with the index in its own list, and a follower names the leader's ring index in
+``LEADER``.
+
+5.4 Read and write errors
+-------------------------
+
+A read error on a descriptor gives a record with ``ERR_DESC_SLVERR`` or
+``ERR_DESC_DECERR``, ``TAG`` 0 and ``FOUND`` 0, and the ring continues with the next
+descriptor. A read error on an LLR or payload buffer completes that job with
+``ERR_RD_SLVERR`` or ``ERR_RD_DECERR``. A write error on a UCI output completes that
+job with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR``. A write error on a completion record
+halts both rings, sets ``STATUS.FATAL`` and ``STATUS.HALTED`` and raises
+``IRQ_STATUS.FATAL``; the block then writes nothing more until reset. When several
+errors hit one job, the first one seen is reported.
+
+5.5 Store errors and watchdogs
+------------------------------
+
+An uncorrectable error in the channel LLR store, found when an engine loads a job,
+sends that job back to rate recovery, which reads its LLRs again. A second
+uncorrectable error on the same job completes it with ``ERR_ECC``. A correctable error
+is corrected and counted. A retried job's record has ``RETRIED`` set. The SCL watchdog
+retries a job once in the same way, and completes it with ``ERR_WATCHDOG`` on the
+second expiry. An expired BP watchdog sends the job to SCL with class ``WATCHDOG``.
+
+5.6 Abort and drain
+-------------------
+
+Writing ``CTRL.HP_ABORT`` or ``CTRL.NP_ABORT`` stops the ring's descriptor fetches, so
+descriptors not yet fetched are not accepted and get no record. A descriptor read
+already issued completes, and its descriptor is accepted and aborted. Every accepted
+job of the ring that has no result yet completes with ``ABORTED``; a job whose result
+reached the block's reorder buffer before the abort request keeps its result. AXI bursts
+already issued complete, read data is discarded and write bursts are finished. When the
+ring has no accepted job without a record and no transfer in flight, ``STATUS.xx_DRAINED``
+and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears.
+
+5.7 Requests that meet
+----------------------
+
+The outcome of requests that meet on one register or resource is given in the following
+table.
+
+===============================================  ===============================================
+Requests                                         Outcome
+===============================================  ===============================================
+W1C of an ``IRQ_STATUS`` bit and a new event      The bit stays set
+``PI`` written while a fetch of that ring is      The fetch completes; the new ``PI`` is used
+in flight                                         for the next fetch decision
+``CQ_CI`` written while the writer waits on a     The writer sees the new value in the next
+full ring                                         cycle and continues
+Abort request and a job result in one cycle       The result is kept (the job had finished)
+Abort request and a descriptor read in flight     The descriptor is accepted and aborted
+Completion ring full                              The writer waits; results wait in the reorder
+                                                  buffers; fetches stop when a reorder buffer is
+                                                  full; nothing is lost
+Ring register write while the ring is active      Ignored, ``PSLVERR``
+Enable bit written while the ring is aborting     Ignored
+Occasion start with candidates not yet visible    ``ERR_OCC_VISIBLE`` on the start descriptor,
+                                                  the rest processed ungrouped
+Records of the two rings ready together           Either order (free); each ring stays in order
+===============================================  ===============================================
+
+6. Completion records
+=====================
+
+6.1 Layout
+----------
+
+A record is 32 bytes, 8 little-endian 32-bit words. Its fields are given in the following
+table.
+
+=====  ========  ===============  ==============================================================
+Word   Bits      Field            Description
+=====  ========  ===============  ==============================================================
+0      0         ``PHASE``        Phase of the ring pass (section 5.2)
+0      1         ``RING``         0 high-priority, 1 normal
+0      2         ``FOUND``        A DCI or PBCH payload is reported
+0      3         ``FOLLOWER``     The record copies its group leader's outcome
+0      15:8      ``STATUS``       Status code (section 6.2)
+0      31:16     ``TAG``          Descriptor tag
+1      15:0      ``SEQ``          Ring sequence number
+1      31:16     ``RNTI``         Matched RNTI (DCI, when ``FOUND``)
+2      1:0       ``RNTI_IDX``     Index of the matched RNTI in the descriptor's list
+2      3:2       ``ENGINE``       0 none, 1 BP, 2 SCL
+2      9:4       ``BP_ITERS``     BP iterations run
+2      12:10     ``BP_CLASS``     0 not run, 1 resolved, 2 converged, 3 oscillation,
+                                  4 unconverged, 5 watchdog
+2      13        ``RETRIED``      The job was retried after a store error or watchdog
+2      23:14     ``METRIC``       Path metric of the reported SCL path (normalized)
+3      9:0       ``LEADER``       Ring index of the group leader (followers)
+3..7   31:16...  ``PAYLOAD``      Payload a_0 to a_(A-1): record bits 112 to 255,
+                                  a_i at record bit 112 + i (byte 14 + i/8, bit i mod 8)
+=====  ========  ===============  ==============================================================
+
+Fields that do not apply are 0: a record without ``FOUND`` has ``RNTI``, ``RNTI_IDX`` and
+``PAYLOAD`` 0; payload bits at and above A are 0; ``METRIC`` is 0 unless SCL reported.
+
+6.2 Status codes
+----------------
+
+The status codes are given in the following table.
+
+======  ======================  ======================================================
+Code    Name                    Meaning
+======  ======================  ======================================================
+0x00    ``OK``                  Decode found (``FOUND`` = 1) or encode done
+0x01    ``NOT_FOUND``           Decode ran and found nothing
+0x10    ``ERR_TYPE`` ...        Field checks, section 4.3 (0x10 to 0x1D)
+0x20    ``ERR_DESC_SLVERR``     Descriptor read returned SLVERR
+0x21    ``ERR_DESC_DECERR``     Descriptor read returned DECERR
+0x22    ``ERR_RD_SLVERR``       LLR or payload read returned SLVERR
+0x23    ``ERR_RD_DECERR``       LLR or payload read returned DECERR
+0x24    ``ERR_WR_SLVERR``       UCI output write returned SLVERR
+0x25    ``ERR_WR_DECERR``       UCI output write returned DECERR
+0x30    ``ERR_ECC``             Second uncorrectable store error on the job
+0x31    ``ERR_WATCHDOG``        Watchdog expired twice (SCL) or once (UCI)
+0x3F    ``UNSUPPORTED``         Job type valid but not present in this build
+0x40    ``ABORTED``             Job aborted by abort-and-drain
+======  ======================  ======================================================
+
+7. Ordering and bounds
+======================
+
+Each descriptor ring's records are written in ring order. A job's record is written
+after every write of that job has been acknowledged, and ``IRQ_STATUS.RECORD`` rises
+after the record's phase write is acknowledged. The high-priority ring is preferred when
+a job is committed to an engine, but a normal job waiting at the head of its queue is
+committed after at most 8 high-priority commits have passed it. Every accepted descriptor
+completes within a bound set by the watchdog limits and the job sizes while the completion
+ring is being drained by firmware.
+
+8. Software view
+================
+
+The header ``sw/tmg_regs.h`` gives the register addresses, fields, descriptor and record
+layouts and status codes of this document as C macros.
+
+9. Build contents
+=================
+
+The current build and its known gaps are listed in the README. Registers of a unit that
+the build does not contain read their reset values and accept writes.

@@ -1,0 +1,274 @@
+.. ---------------------------------------------------------------------------
+.. units.rst : port lists of the units
+.. ---------------------------------------------------------------------------
+
+======================
+Temagami-FEC unit ports
+======================
+
+1. Conventions
+==============
+
+Every unit has ``clk`` and ``rst_n``, which are not repeated below. Flat buses carry one
+field per lane, lane i in bits ``[W*i + W-1 : W*i]``. Widths are the names of
+``rtl/include/tmg_defs.vh``. A group ``x_valid``, ``x_ready`` and payload forms one
+valid/ready stream; a name ending in ``_pulse`` is high for one cycle.
+
+2. tmg_regs
+===========
+
+The register file's ports besides APB are given in the following listing. ``*_base`` are
+full byte addresses, ``*_size`` entry counts.
+
+.. code-block:: verilog
+
+   // APB slave: s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr[11:0],
+   // s_apb_pwdata[31:0], s_apb_pstrb[3:0], s_apb_pprot[2:0], s_apb_prdata[31:0],
+   // s_apb_pready, s_apb_pslverr
+   output [ADDR_W-1:0]      hp_base, np_base, cq_base
+   output [RING_SIZE_W-1:0] hp_size, np_size, cq_size
+   output [RING_IDX_W-1:0]  hp_pi, np_pi, cq_ci
+   output                   hp_enable, np_enable
+   output                   hp_abort_pulse, np_abort_pulse
+   output                   hp_setup_pulse, np_setup_pulse, cq_setup_pulse   // base or size written
+   output [1:0]             bp_shift
+   output [5:0]             bp_stable, bp_osc, bp_noprog
+   output [19:0]            wdog_bp, wdog_scl, wdog_uci
+   output [31:0]            ecc_inject
+   output                   irq
+   input  [RING_IDX_W-1:0]  hp_ci, np_ci, cq_pi
+   input                    hp_busy, np_busy, hp_drained, np_drained
+   input                    hp_aborting, np_aborting, halted, fatal, cq_full
+   input  [IRQ_W-1:0]       event_pulse        // bit positions IRQ_*_BIT
+   input  [31:0]            ecc_corr_count, ecc_uncorr_count, ecc_first, internal_err_count
+
+3. tmg_cmd
+==========
+
+The command processor's ports are given in the following listing. Its two descriptor read
+clients and the record write client connect to the DMA.
+
+.. code-block:: verilog
+
+   // ring set-up and control from tmg_regs (names as above, inputs here)
+   // status and events to tmg_regs (names as above, outputs here)
+   // descriptor reads, client 0 = high priority, client 1 = normal
+   output [1:0]             desc_rd_req_valid
+   input  [1:0]             desc_rd_req_ready
+   output [2*ADDR_W-1:0]    desc_rd_req_addr
+   output [2*BYTES_W-1:0]   desc_rd_req_bytes
+   input  [1:0]             desc_rd_rsp_valid
+   output [1:0]             desc_rd_rsp_ready
+   input  [2*128-1:0]       desc_rd_rsp_data
+   input  [1:0]             desc_rd_rsp_last
+   input  [2*2-1:0]         desc_rd_rsp_err
+   // record writes
+   output                   rec_wr_req_valid
+   input                    rec_wr_req_ready
+   output [ADDR_W-1:0]      rec_wr_req_addr
+   output [4:0]             rec_wr_req_beats
+   output                   rec_wr_dat_valid
+   input                    rec_wr_dat_ready
+   output [127:0]           rec_wr_dat_data
+   output [15:0]            rec_wr_dat_strb
+   output                   rec_wr_dat_last
+   input                    rec_wr_rsp_valid
+   input  [1:0]             rec_wr_rsp_err
+   // accepted decode jobs to the scheduler
+   output                   job_valid
+   input                    job_ready
+   output [JOB_W-1:0]       job_data
+   // results from the scheduler
+   input                    res_valid
+   output                   res_ready
+   input  [RESULT_W-1:0]    res_data
+   // abort state per ring, held until drained
+   output                   abort_hp, abort_np
+
+4. tmg_dma
+==========
+
+The DMA engine's client ports are given in the following listing. Read clients are indexed
+by ``RD_CLIENT_*`` (0 highest priority), write clients by ``WR_CLIENT_*``. The AXI master
+ports are those of ``tmg_top``.
+
+.. code-block:: verilog
+
+   input  [RD_CLIENTS-1:0]          rd_req_valid
+   output [RD_CLIENTS-1:0]          rd_req_ready
+   input  [RD_CLIENTS*ADDR_W-1:0]   rd_req_addr
+   input  [RD_CLIENTS*BYTES_W-1:0]  rd_req_bytes
+   output [RD_CLIENTS-1:0]          rd_rsp_valid
+   input  [RD_CLIENTS-1:0]          rd_rsp_ready
+   output [RD_CLIENTS*128-1:0]      rd_rsp_data
+   output [RD_CLIENTS-1:0]          rd_rsp_last
+   output [RD_CLIENTS*2-1:0]        rd_rsp_err
+   input  [WR_CLIENTS-1:0]          wr_req_valid
+   output [WR_CLIENTS-1:0]          wr_req_ready
+   input  [WR_CLIENTS*ADDR_W-1:0]   wr_req_addr
+   input  [WR_CLIENTS*10-1:0]       wr_req_beats      // 1 to 1023
+   input  [WR_CLIENTS-1:0]          wr_dat_valid
+   output [WR_CLIENTS-1:0]          wr_dat_ready
+   input  [WR_CLIENTS*128-1:0]      wr_dat_data
+   input  [WR_CLIENTS*16-1:0]       wr_dat_strb
+   input  [WR_CLIENTS-1:0]          wr_dat_last
+   output [WR_CLIENTS-1:0]          wr_rsp_valid
+   output [WR_CLIENTS*2-1:0]        wr_rsp_err
+   output                           idle              // no burst in flight
+
+5. tmg_bsched
+=============
+
+The scheduler's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                    job_valid
+   output                   job_ready
+   input  [JOB_W-1:0]       job_data
+   output                   res_valid
+   input                    res_ready
+   output [RESULT_W-1:0]    res_data
+   input                    abort_hp, abort_np
+   // rate recovery
+   output                   rr_start_valid
+   input                    rr_start_ready
+   output [SLOT_W-1:0]      rr_start_slot
+   output [ADDR_W-1:0]      rr_start_in_addr
+   output                   rr_start_link
+   output [ADDR_W-1:0]      rr_start_link_addr
+   output [E_W-1:0]         rr_start_e
+   output [LOG2N_W-1:0]     rr_start_log2n
+   output [K_W-1:0]         rr_start_k
+   input                    rr_done_valid
+   output                   rr_done_ready
+   input  [SLOT_W-1:0]      rr_done_slot
+   input  [1:0]             rr_done_err        // AXI response code
+   input                    rr_done_all_zero
+   // code construction
+   output                   cc_req_valid
+   input                    cc_req_ready
+   output [1:0]             cc_req_target      // 0 SCL, 1 BP, 2 UCI
+   output [3:0]             cc_req_type
+   output [LOG2N_W-1:0]     cc_req_log2n
+   output [K_W-1:0]         cc_req_k
+   output [E_W-1:0]         cc_req_e
+   input                    cc_done_pulse
+   // SCL engine
+   input                    scl_next_free
+   output                   scl_job_valid
+   input                    scl_job_ready
+   output [SLOT_W-1:0]      scl_job_slot
+   output [LIST_LOG2_W-1:0] scl_job_list_log2
+   output [LOG2N_W-1:0]     scl_job_log2n
+   output [K_W-1:0]         scl_job_k
+   output [3:0]             scl_job_type
+   output [2:0]             scl_job_rnti_cnt
+   output [4*RNTI_W-1:0]    scl_job_rnti
+   input                    scl_res_valid
+   output                   scl_res_ready
+   input  [7:0]             scl_res_status     // ST_OK, ST_NOT_FOUND, ST_ERR_ECC, ST_ABORTED
+   input                    scl_res_found
+   input  [1:0]             scl_res_rnti_idx
+   input  [PM_W-1:0]        scl_res_metric
+   input  [PAYLOAD_W-1:0]   scl_res_payload
+   output                   scl_abort_pulse
+
+6. tmg_ratercv
+==============
+
+The rate-recovery unit's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   // start and done: the rr_* signals of tmg_bsched, directions reversed
+   // LLR read client (RD_CLIENT_LLR)
+   output                   llr_rd_req_valid
+   input                    llr_rd_req_ready
+   output [ADDR_W-1:0]      llr_rd_req_addr
+   output [BYTES_W-1:0]     llr_rd_req_bytes
+   input                    llr_rd_rsp_valid
+   output                   llr_rd_rsp_ready
+   input  [127:0]           llr_rd_rsp_data
+   input                    llr_rd_rsp_last
+   input  [1:0]             llr_rd_rsp_err
+   // store rows
+   output                   st_wr_valid
+   input                    st_wr_ready
+   output [SLOT_W-1:0]      st_wr_slot
+   output [ROW_W-1:0]       st_wr_row
+   output [ROW_DATA_W-1:0]  st_wr_data
+
+7. tmg_llr_store
+================
+
+The store's ports are given in the following listing. Loader 0 is the SCL engine and loader
+1 the BP engine.
+
+.. code-block:: verilog
+
+   // write port: the st_wr_* signals of tmg_ratercv, directions reversed
+   input  [1:0]             ld_req_valid
+   output [1:0]             ld_req_ready
+   input  [2*SLOT_W-1:0]    ld_req_slot
+   input  [2*ROW_W-1:0]     ld_req_row
+   output [1:0]             ld_rsp_valid      // STORE_RD_LATENCY after acceptance
+   output [2*ROW_DATA_W-1:0] ld_rsp_data
+   output [1:0]             ld_rsp_corrected
+   output [1:0]             ld_rsp_uncorrectable
+   output                   ecc_event_valid
+   output                   ecc_event_uncorrectable
+   output [STORE_ADDR_W-1:0] ecc_event_addr
+   output [ROW_CHECK_W-1:0] ecc_event_syndrome
+   input  [31:0]            ecc_inject
+
+8. tmg_codecon
+==============
+
+The code-construction unit's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   // request: the cc_* signals of tmg_bsched, directions reversed
+   output                   tbl_valid
+   output [1:0]             tbl_target
+   output [TBL_SEL_W-1:0]   tbl_sel          // TBL_FROZEN, TBL_INFO, TBL_CONST
+   output [TBL_ADDR_W-1:0]  tbl_addr
+   output [TBL_DATA_W-1:0]  tbl_data
+   output                   cc_done_pulse
+
+9. tmg_scl
+==========
+
+The SCL engine's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                    tbl_valid        // written only when tbl_target is SCL
+   input  [TBL_SEL_W-1:0]   tbl_sel
+   input  [TBL_ADDR_W-1:0]  tbl_addr
+   input  [TBL_DATA_W-1:0]  tbl_data
+   output                   next_free        // the next table set may be written
+   // job: the scl_job_* signals of tmg_bsched as job_*, directions reversed
+   // store loader 0: ld_req_valid, ld_req_ready, ld_req_slot, ld_req_row,
+   // ld_rsp_valid, ld_rsp_data, ld_rsp_corrected, ld_rsp_uncorrectable (one lane)
+   // result: the scl_res_* signals of tmg_bsched as res_*, directions reversed
+   input                    abort_pulse
+   output                   internal_err_pulse
+   output                   busy
+
+10. tmg_sorter
+==============
+
+The sorter's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                       in_valid
+   input  [SORT_IN*PM_W-1:0]   in_metric
+   input  [SORT_IN-1:0]        in_mask
+   input  [LIST_LOG2_W-1:0]    in_list_log2
+   output                      out_valid        // SORT_LATENCY cycles after in_valid
+   output [SORT_OUT*SORT_IDX_W-1:0] out_index
+   output [SORT_OUT*PM_W-1:0]  out_metric
+   output [SORT_OUT-1:0]       out_mask
