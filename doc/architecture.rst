@@ -59,7 +59,8 @@ Directory         Modules                     Function
 ``scl``           ``tmg_scl`` and parts       SCL list decoder
 ``sorter``        ``tmg_sorter``              16-to-8 selection network
 ``crc``           ``tmg_crc_*``               CRC calculation, trackers, final check
-``common``        ``tmg_ram_*``, ``tmg_fifo``,  RAM wrappers, FIFO, SECDED
+``common``        ``tmg_ram_*``,              RAM wrappers, FIFO, SECDED
+                  ``tmg_fifo``,
                   ``tmg_secded_*``
 ``top``           ``tmg_top``                 Top level
 ================  ==========================  ==================================================
@@ -186,7 +187,7 @@ bits of a Rate-1 or SPC node are the polar transform of its codeword-domain deci
 6.2 f and g
 -----------
 
-The left child's LLRs are f(a, b) = sign(a) sign(b) min(|a|, |b|) of the pair (a, b) =
+The left child's LLRs are f(a, b) = sign(a) sign(b) min(abs(a), abs(b)) of the pair (a, b) =
 (alpha_i, alpha_(i+Nv/2)). The right child's LLRs are g(a, b, beta) = b + a when the left
 child's codeword-domain partial sum beta_i is 0, and b - a when it is 1, saturated to
 -127 to 127. Channel LLRs enter the root sign-extended to 8 bits.
@@ -196,7 +197,7 @@ child's codeword-domain partial sum beta_i is 0, and b - a when it is 1, saturat
 
 The decoder keeps up to L paths in slots 0 to L - 1. A job starts with one path in slot 0,
 metric 0, and an offset register OFS = 0. A decision that disagrees with the hard decision of
-its LLR alpha adds |alpha| to the path's metric. Every metric update of the live paths
+its LLR alpha adds abs(alpha) to the path's metric. Every metric update of the live paths
 computes, for path p with cost D,
 
     M_p <- min(1023, M_p - OFS + D)
@@ -219,21 +220,21 @@ becomes the value of survivor 0. Every split step is one sort.
 --------------
 
 The leaf rules are given in the following table, for each live path and with alpha that
-path's node LLRs. Positions are ordered by reliability, |alpha| ascending with ties to the
+path's node LLRs. Positions are ordered by reliability, abs(alpha) ascending with ties to the
 lower position; i_1 is the least reliable and i_t the t-th.
 
 ============  =================================================================================
 Leaf          Rule
 ============  =================================================================================
-Rate-0        All bits 0. One update with D = sum of |alpha_i| over alpha_i < 0. No sort.
+Rate-0        All bits 0. One update with D = sum of abs(alpha_i) over alpha_i < 0. No sort.
 Rate-1        Bits = hard decisions (no cost). Then for t = 1 to min(L - 1, Nv), one split
-              step: keep, or flip bit i_t with D = |alpha_(i_t)|.
-Repetition    One split step: all zeros with D = sum of |alpha_i| over alpha_i < 0 (index 2p),
+              step: keep, or flip bit i_t with D = abs(alpha_(i_t)).
+Repetition    One split step: all zeros with D = sum of abs(alpha_i) over alpha_i < 0 (index 2p),
               all ones with D = sum of alpha_i over alpha_i > 0 (index 2p + 1).
 SPC           Bits = hard decisions; if their parity is odd, bit i_1 is flipped with one update
-              D = |alpha_(i_1)|. Then for t = 2 to min(L, Nv), one split step: keep, or flip
-              bits i_t and i_1 with D = |alpha_(i_t)| + |alpha_(i_1)| when bit i_1 equals its
-              hard decision, or D = |alpha_(i_t)| - |alpha_(i_1)| when it does not.
+              D = abs(alpha_(i_1)). Then for t = 2 to min(L, Nv), one split step: keep, or flip
+              bits i_t and i_1 with D = abs(alpha_(i_t)) + abs(alpha_(i_1)) when bit i_1 equals its
+              hard decision, or D = abs(alpha_(i_t)) - abs(alpha_(i_1)) when it does not.
 ============  =================================================================================
 
 With L = 1 the same rules apply: a Rate-1 node takes no split, an SPC node takes only its

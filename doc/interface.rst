@@ -28,7 +28,8 @@ algorithms that decide bit-exact results are given in the architecture document
 -------------
 
 The top-level module is ``tmg_top``. Its ports are listed in the following table.
-The AXI address width is the parameter ``ADDR_W`` (default 40).
+The AXI address width is the parameter ``ADDR_WIDTH`` (default 40). Addresses are 40 bits
+inside the block, and a narrower port drops the upper bits.
 
 =====================  =====  ==========  ==================================================
 Port                   Dir    Width       Description
@@ -46,7 +47,7 @@ Port                   Dir    Width       Description
 ``s_apb_pready``       out    1           APB ready
 ``s_apb_pslverr``      out    1           APB error
 ``m_axi_awid``         out    4           Write ID, always 0
-``m_axi_awaddr``       out    ADDR_W      Write address
+``m_axi_awaddr``       out    ADDR_WIDTH  Write address
 ``m_axi_awlen``        out    8           Burst length minus one, at most 15
 ``m_axi_awsize``       out    3           Always 4 (16 bytes)
 ``m_axi_awburst``      out    2           Always INCR
@@ -66,7 +67,7 @@ Port                   Dir    Width       Description
 ``m_axi_bvalid``       in     1
 ``m_axi_bready``       out    1
 ``m_axi_arid``         out    4           Read ID, always 0
-``m_axi_araddr``       out    ADDR_W
+``m_axi_araddr``       out    ADDR_WIDTH  Read address
 ``m_axi_arlen``        out    8           At most 15
 ``m_axi_arsize``       out    3           Always 4
 ``m_axi_arburst``      out    2           Always INCR

@@ -2,9 +2,9 @@
 .. units.rst : port lists of the units
 .. ---------------------------------------------------------------------------
 
-======================
+=======================
 Temagami-FEC unit ports
-======================
+=======================
 
 1. Conventions
 ==============
