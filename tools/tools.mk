@@ -1,0 +1,46 @@
+# ---------------------------------------------------------------------------
+# tools.mk : tool commands and options of the flow
+# ---------------------------------------------------------------------------
+
+TOOLS_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
+
+# ---------------------------------------------------------------------------
+# Simulation
+# ---------------------------------------------------------------------------
+# The test runner starts one of these hooks for each test run. SIM_RUN is the
+# regression simulator and COV_RUN builds the same run with line and branch
+# coverage.
+SIM_RUN := $(TOOLS_DIR)/sim_run.sh
+COV_RUN := $(TOOLS_DIR)/cov_run.sh
+export SIM_RUN COV_RUN
+
+# ---------------------------------------------------------------------------
+# Elaboration check
+# ---------------------------------------------------------------------------
+# $(call ELAB_CMD,TOP,FILELIST,MACRO_MODELS)
+# Without --rules and --no-latches the check passes latches, loops and
+# undriven or multiply driven nets, so both must stay.
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
+           $(foreach model,$(3),--ours $(model)) -f $(2)
+
+# ---------------------------------------------------------------------------
+# Synthesis
+# ---------------------------------------------------------------------------
+# $(call SYNTH_CMD,TOP,FILELIST,LIBERTY_FILES,SDC,NETLIST)
+# The first Liberty file sets the time unit, so macro libraries go last.
+# --same-polarity keeps every register in its written sense for equivalence.
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_CMD = gatesyn --top $(1) $(foreach lib,$(3),--lib $(lib)) \
+            $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+            --sdc $(4) --same-polarity --threads $(SYNTH_THREADS) \
+            -o $(5) -f $(2)
+
+# ---------------------------------------------------------------------------
+# Layout and equivalence
+# ---------------------------------------------------------------------------
+# The router takes the flow's OpenROAD scripts as they are.
+LAYOUT_EXE := $(shell command -v laypnr)
+
+# $(call EQUIV_CMD,JOB_FILE)
+EQUIV_CMD = eqcheck --config $(1)
