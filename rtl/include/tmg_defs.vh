@@ -318,9 +318,9 @@ localparam integer RESULT_W         = 209;
 // ===========================================================================
 // Code tables (code construction to engines)
 // ===========================================================================
-localparam integer TBL_FROZEN       = 2'd0;   // 16-bit row of the frozen mask
-localparam integer TBL_INFO         = 2'd1;   // one info-table entry
-localparam integer TBL_CONST        = 2'd2;   // leading-ones constant
+localparam integer TBL_FROZEN       = 0;     // 16-bit row of the frozen mask
+localparam integer TBL_INFO         = 1;     // one info-table entry
+localparam integer TBL_CONST        = 2;     // leading-ones constant
 localparam integer TBL_SEL_W        = 2;
 localparam integer TBL_ADDR_W       = 8;
 localparam integer TBL_DATA_W       = 33;

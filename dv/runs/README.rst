@@ -1,0 +1,107 @@
+.. ---------------------------------------------------------------------------
+.. README.rst : test run descriptions
+.. ---------------------------------------------------------------------------
+
+=========
+Test runs
+=========
+
+1. Runs
+=======
+
+A test run is one simulation of one HDL top with one cocotb test module. Each
+run is described by one YAML file in this folder, named after the run.
+``dv/run_tests.py`` builds every selected run in its own folder
+``build/runs/<name>/``, starts the simulator through the hook that
+``tools/tools.mk`` exports, and reads the cocotb results file.
+
+``make test`` runs every run that is not tagged ``long``. A narrower selection
+is passed in ``SELECT``, for example ``make test SELECT="--group unit"``,
+``make test SELECT="--tag fifo"`` or ``make test SELECT="fifo_basic"``.
+``python3 dv/run_tests.py --list`` prints the runs.
+
+2. Keys
+=======
+
+The keys of a run file are listed in the table below. Paths are relative to
+the repository root.
+
+=============== ======== ========================================================
+Key             Needed   Meaning
+=============== ======== ========================================================
+``name``        yes      Run name, equal to the file name without ``.yaml``
+``toplevel``    yes      HDL top module
+``sources``     \*       Source files, read after the file lists
+``filelists``   \*       ``.f`` file lists (``+incdir+``, ``+define+``, ``-f``)
+``incdirs``     no       Include folders
+``defines``     no       Macros, as a mapping (``NAME: value``, or ``null``)
+``parameters``  no       Parameters of the top, as a mapping
+``test_module`` yes      Python test module, or a list of modules
+``python_path`` yes      Folders added to ``PYTHONPATH``
+``seed``        yes      Positive integer, for the simulator and for Python
+``group``       yes      ``unit`` or ``top``
+``tags``        no       List of words for selection (``long`` leaves ``make test``)
+``known_issue`` no       Reason text. The run is listed as a known issue
+``timeout``     no       Wall-clock limit in seconds (default 900)
+``plusargs``    no       List of plusargs for the simulation
+``env``         no       Environment variables for the test module
+``random_init`` no       ``true`` starts the registers of the top from random
+                         values drawn from ``seed``
+``tests``       no       Expected test count, where it cannot be read from the
+                         module
+=============== ======== ========================================================
+
+\* At least one of ``sources`` and ``filelists`` is given.
+
+An example of a unit run follows.
+
+.. code-block:: yaml
+
+   name: fifo_basic
+   toplevel: tmg_fifo
+   filelists: [rtl/common/common.f, rtl/common/common_chk.f]
+   incdirs: [rtl/include]
+   defines: {}
+   parameters: {DEPTH: 8, WIDTH: 16}
+   test_module: test_fifo
+   python_path: [dv/unit/common, dv/model]
+   seed: 1
+   group: unit
+   tags: [common]
+
+3. Results
+==========
+
+A run passes only if the simulation ends, the results file is there, every
+test in it passed, and it reports exactly as many tests as the module holds.
+The expected count is read from the module: each function decorated with
+``cocotb.test`` counts once, times the number of value combinations of its
+``cocotb.parametrize`` decorator. A test missing from the results counts as
+failed. The first failed assertion or ``$error`` ends the simulation, so the
+test running at that moment fails and the tests after it are missing.
+
+The table below gives the outcome of a run.
+
+============== ===============================================================
+Status         Cause
+============== ===============================================================
+``passed``     Every test passed
+``failed``     At least one test failed (an assertion, a check, a watchdog)
+``count``      Fewer or more tests reported than the module holds
+``crash``      The simulator exited with an error although every test passed
+``no-results`` No results file (a build error or a crash)
+``timeout``    The wall-clock limit was reached
+``error``      The run file or a file list could not be read
+============== ===============================================================
+
+The runner prints one line per run and closes with ``N passed, N failed``,
+the tests summed over all runs. It exits with a non-zero status if any run did
+not pass.
+
+4. Known issues
+===============
+
+A run with a ``known_issue`` reason is run like any other. Its failure is
+printed with the reason and counted on a separate line, and it does not fail
+``make test``. A run that keeps failing stays in the suite with its reason.
+When it passes again, the runner says so and the key is removed.
