@@ -40,12 +40,13 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test elab mutants mutants-ci ci no-builds FORCE
+.PHONY: help lint test model-test elab mutants mutants-ci ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
-	@echo "test        every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "model-test  self-checks of the Python model"
+	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
@@ -76,7 +77,10 @@ elab: $(if $(TOPS),$(addprefix elab-,$(TOPS)),no-builds)
 elab-%: $(LINT)/%.f
 	$(call ELAB_CMD,$*,$<,$(MACRO_MODELS))
 
-test:
+model-test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+test: model-test
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude-tag long --summary build/runs/summary.json $(SELECT)
 
 mutants:

@@ -1,0 +1,539 @@
+# ---------------------------------------------------------------------------
+# block.py : transaction-level model of the block
+# ---------------------------------------------------------------------------
+"""Transaction-level model of Temagami-FEC.
+
+Register accesses and a memory image go in. ``run`` fetches every visible
+descriptor of the enabled rings, checks, groups and executes the jobs, and
+returns the completion records of each ring in ring order together with the
+memory writes. Records of the two rings are written into the completion ring
+high-priority ring first, which is one of the orders that the specification
+allows; a testbench matches records by ring and sequence number.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import chains, checks, codecon, ratercv, scl_fixed
+from .layout import (BP_NOT_RUN, DESC_BYTES, ENGINE_NONE, ENGINE_SCL, REC_BYTES, RING_HP,
+                     RING_NP, ST_ERR_DESC_DECERR, ST_ERR_DESC_SLVERR, ST_ERR_RD_DECERR,
+                     ST_ERR_RD_SLVERR, ST_ERR_WR_DECERR, ST_ERR_WR_SLVERR, ST_NOT_FOUND,
+                     ST_OK, ST_UNSUPPORTED, TYPE_DCI, TYPE_UCI, Descriptor,
+                     Record)
+from .memory import RESP_DECERR, RESP_OKAY, RESP_SLVERR, Memory
+
+ID_VALUE = 0x544D4701
+
+# ---------------------------------------------------------------------------
+# Register addresses
+# ---------------------------------------------------------------------------
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_STATUS = 0x008
+REG_IRQ_STATUS = 0x00C
+REG_IRQ_ENABLE = 0x010
+RING_REGS = {RING_HP: 0x020, RING_NP: 0x040}
+REG_CQ = 0x060
+OFF_BASE_LO = 0x0
+OFF_BASE_HI = 0x4
+OFF_SIZE = 0x8
+OFF_PI = 0xC
+OFF_CI = 0x10
+REG_BP_SHIFT = 0x080
+REG_BP_STABLE = 0x084
+REG_BP_OSC = 0x088
+REG_BP_NOPROG = 0x08C
+REG_WDOG_BP = 0x090
+REG_WDOG_SCL = 0x094
+REG_WDOG_UCI = 0x098
+REG_ECC_CORR = 0x0A0
+REG_ECC_UNCORR = 0x0A4
+REG_ECC_FIRST = 0x0A8
+REG_ECC_INJECT = 0x0AC
+REG_INTERNAL_ERR = 0x0B0
+
+CTRL_HP_EN = 1 << 0
+CTRL_NP_EN = 1 << 1
+CTRL_HP_ABORT = 1 << 8
+CTRL_NP_ABORT = 1 << 9
+
+STAT_HP_BUSY = 1 << 0
+STAT_NP_BUSY = 1 << 1
+STAT_HP_DRAINED = 1 << 2
+STAT_NP_DRAINED = 1 << 3
+STAT_HALTED = 1 << 4
+STAT_FATAL = 1 << 5
+STAT_CQ_FULL = 1 << 6
+STAT_HP_ABORTING = 1 << 7
+STAT_NP_ABORTING = 1 << 8
+
+IRQ_RECORD = 1 << 0
+IRQ_HP_DRAINED = 1 << 1
+IRQ_NP_DRAINED = 1 << 2
+IRQ_FATAL = 1 << 3
+IRQ_ECC_UNCORR = 1 << 4
+IRQ_ECC_CORR = 1 << 5
+IRQ_WATCHDOG = 1 << 6
+IRQ_INTERNAL = 1 << 7
+IRQ_MASK = 0xFF
+
+# unit-owned registers: (reset, writable mask, unit)
+UNIT_REGS = {
+    REG_BP_SHIFT:   (1,       0x3,     "bp"),
+    REG_BP_STABLE:  (2,       0x3F,    "bp"),
+    REG_BP_OSC:     (2,       0x3F,    "bp"),
+    REG_BP_NOPROG:  (4,       0x3F,    "bp"),
+    REG_WDOG_BP:    (0x01000, 0xFFFFF, "bp"),
+    REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
+    REG_WDOG_UCI:   (0x04000, 0xFFFFF, "uci"),
+    REG_ECC_INJECT: (0,       0xFFFFFFFF, "error"),
+}
+READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
+
+SIZE_MIN = 2
+SIZE_MAX = 1024
+COUNTER_MAX = 0xFFFFFFFF
+
+
+def _strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if (strb >> byte) & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+@dataclass
+class Ring:
+    base: int = 0
+    size: int = 0
+    pi: int = 0
+    ci: int = 0
+    seq: int = 0
+    enabled: bool = False
+    drained: bool = False
+    aborting: bool = False
+
+
+@dataclass
+class JobOutcome:
+    """What an engine returns for one decode group."""
+
+    status: int
+    found: bool = False
+    rnti: int = 0
+    metric: int = 0
+    engine: int = ENGINE_NONE
+    payload: tuple = ()
+    scl: object = None
+
+
+@dataclass
+class RunResult:
+    records: dict = field(default_factory=lambda: {RING_HP: [], RING_NP: []})
+    descriptors: dict = field(default_factory=lambda: {RING_HP: [], RING_NP: []})
+    writes: list = field(default_factory=list)
+    outcomes: dict = field(default_factory=dict)
+
+
+class BlockModel:
+
+    def __init__(self, memory=None, units=("watchdog",)):
+        self.memory = memory if memory is not None else Memory()
+        self.units = set(units)
+        self.reset()
+
+    # -------------------------------------------------------------------------
+    # Reset and registers
+    # -------------------------------------------------------------------------
+    def reset(self):
+        self.rings = {RING_HP: Ring(), RING_NP: Ring()}
+        self.cq = Ring()
+        self.phase = 1
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.halted = False
+        self.fatal = False
+        self.internal_errors = 0
+        self.unit_values = {addr: reset for addr, (reset, _, _) in UNIT_REGS.items()}
+        self.pending = []
+
+    def status(self):
+        value = 0
+        for ring, busy, drained, aborting in ((RING_HP, STAT_HP_BUSY, STAT_HP_DRAINED,
+                                               STAT_HP_ABORTING),
+                                              (RING_NP, STAT_NP_BUSY, STAT_NP_DRAINED,
+                                               STAT_NP_ABORTING)):
+            state = self.rings[ring]
+            if any(record.ring == ring for record in self.pending):
+                value |= busy
+            if state.drained:
+                value |= drained
+            if state.aborting:
+                value |= aborting
+        if self.halted:
+            value |= STAT_HALTED
+        if self.fatal:
+            value |= STAT_FATAL
+        if self.pending and self._cq_full():
+            value |= STAT_CQ_FULL
+        return value
+
+    @property
+    def irq(self):
+        return int(bool(self.irq_status & self.irq_enable))
+
+    def _ring_at(self, address):
+        for ring, base in RING_REGS.items():
+            if base <= address <= base + OFF_CI:
+                return ring, address - base
+        if REG_CQ <= address <= REG_CQ + OFF_CI:
+            return "cq", address - REG_CQ
+        return None, None
+
+    def _ring_idle(self, ring):
+        state = self.rings[ring]
+        return not state.enabled or state.drained
+
+    def apb_read(self, address):
+        """(data, pslverr) of an APB read."""
+        if address % 4 or address > 0xFFF:
+            return 0, 1
+        if address == REG_ID:
+            return ID_VALUE, 0
+        if address == REG_CTRL:
+            return (int(self.rings[RING_HP].enabled) | int(self.rings[RING_NP].enabled) << 1), 0
+        if address == REG_STATUS:
+            return self.status(), 0
+        if address == REG_IRQ_STATUS:
+            return self.irq_status, 0
+        if address == REG_IRQ_ENABLE:
+            return self.irq_enable, 0
+        if address in UNIT_REGS:
+            return self.unit_values[address], 0
+        if address in READ_ONLY_COUNTERS:
+            return 0, 0
+        if address == REG_INTERNAL_ERR:
+            return self.internal_errors, 0
+        ring, offset = self._ring_at(address)
+        if ring is None:
+            return 0, 1
+        state = self.cq if ring == "cq" else self.rings[ring]
+        low_bits = 0x1F if ring == "cq" else 0x3F
+        values = {OFF_BASE_LO: state.base & 0xFFFFFFFF & ~low_bits,
+                  OFF_BASE_HI: (state.base >> 32) & 0xFF, OFF_SIZE: state.size,
+                  OFF_PI: state.pi, OFF_CI: state.ci}
+        return values[offset], 0
+
+    def apb_write(self, address, data, strb=0xF):
+        """pslverr of an APB write."""
+        if address % 4 or address > 0xFFF:
+            return 1
+        mask = _strobe_mask(strb)
+        if address in (REG_ID, REG_STATUS, REG_INTERNAL_ERR) or address in READ_ONLY_COUNTERS:
+            return 0
+        if address == REG_CTRL:
+            self._write_ctrl(data & mask)
+            return 0
+        if address == REG_IRQ_STATUS:
+            self.irq_status &= ~(data & mask & IRQ_MASK)
+            return 0
+        if address == REG_IRQ_ENABLE:
+            self.irq_enable = (self.irq_enable & ~mask | data & mask) & IRQ_MASK
+            return 0
+        if address in UNIT_REGS:
+            reset, writable, unit = UNIT_REGS[address]
+            if unit in self.units:
+                old = self.unit_values[address]
+                self.unit_values[address] = (old & ~mask | data & mask) & writable
+            return 0
+        ring, offset = self._ring_at(address)
+        if ring is None:
+            return 1
+        return self._write_ring(ring, offset, data, mask)
+
+    def _write_ctrl(self, value):
+        for ring, enable, abort in ((RING_HP, CTRL_HP_EN, CTRL_HP_ABORT),
+                                    (RING_NP, CTRL_NP_EN, CTRL_NP_ABORT)):
+            state = self.rings[ring]
+            if value & abort:
+                state.enabled = False
+                state.aborting = True
+                self._finish_abort(ring)
+                continue
+            if state.aborting:
+                continue
+            wanted = bool(value & enable)
+            if wanted and not state.enabled:
+                state.drained = False
+            state.enabled = wanted
+
+    def _finish_abort(self, ring):
+        # Every accepted job of this model has already completed, so the drain ends at once.
+        state = self.rings[ring]
+        state.aborting = False
+        state.drained = True
+        self.irq_status |= IRQ_HP_DRAINED if ring == RING_HP else IRQ_NP_DRAINED
+
+    def _write_ring(self, ring, offset, data, mask):
+        state = self.cq if ring == "cq" else self.rings[ring]
+        read_only = OFF_PI if ring == "cq" else OFF_CI
+        if offset == read_only:
+            return 0
+
+        def merged(old):
+            return (old & ~mask) | (data & mask)
+
+        index_register = (ring != "cq" and offset == OFF_PI) or (ring == "cq" and offset == OFF_CI)
+        if index_register:
+            current = state.pi if ring != "cq" else state.ci
+            new = merged(current)
+            if new >= state.size:
+                return 1
+            if ring == "cq":
+                state.ci = new
+                self._flush()
+            else:
+                state.pi = new
+            return 0
+
+        if ring == "cq":
+            idle = all(self._ring_idle(r) for r in self.rings) and not self.pending
+        else:
+            idle = self._ring_idle(ring)
+        if not idle:
+            return 1
+        low_bits = 0x1F if ring == "cq" else 0x3F
+        if offset == OFF_BASE_LO:
+            low = merged(state.base & 0xFFFFFFFF) & ~low_bits & 0xFFFFFFFF
+            state.base = (state.base & ~0xFFFFFFFF) | low
+        elif offset == OFF_BASE_HI:
+            high = merged((state.base >> 32) & 0xFF) & 0xFF
+            state.base = (state.base & 0xFFFFFFFF) | high << 32
+        elif offset == OFF_SIZE:
+            size = merged(state.size)
+            if not SIZE_MIN <= size <= SIZE_MAX:
+                return 1
+            state.size = size
+        state.pi = 0
+        state.ci = 0
+        if ring == "cq":
+            self.phase = 1
+        return 0
+
+    # -------------------------------------------------------------------------
+    # Completion ring
+    # -------------------------------------------------------------------------
+    def _cq_full(self):
+        return self.cq.size == 0 or (self.cq.pi + 1) % self.cq.size == self.cq.ci
+
+    def _flush(self, result=None):
+        while self.pending and not self.halted and not self._cq_full():
+            record = self.pending.pop(0)
+            address = self.cq.base + REC_BYTES * self.cq.pi
+            if self.memory.response(address, REC_BYTES) != RESP_OKAY:
+                self.halted = True
+                self.fatal = True
+                self.irq_status |= IRQ_FATAL
+                self.pending.insert(0, record)
+                return
+            record.phase = self.phase
+            self.memory.write(address, record.pack(self.phase))
+            if result is not None:
+                result.writes.append((address, record.pack(self.phase)))
+            self.cq.pi = (self.cq.pi + 1) % self.cq.size
+            if self.cq.pi == 0:
+                self.phase ^= 1
+            self.irq_status |= IRQ_RECORD
+
+    # -------------------------------------------------------------------------
+    # Jobs
+    # -------------------------------------------------------------------------
+    def _read(self, address, length):
+        response = self.memory.response(address, length)
+        return self.memory.read(address, length), response
+
+    @staticmethod
+    def _read_status(response):
+        return {RESP_SLVERR: ST_ERR_RD_SLVERR, RESP_DECERR: ST_ERR_RD_DECERR}.get(response)
+
+    def decode(self, desc, rntis):
+        """Outcome of one decode job (a group leader's, with the union of RNTIs)."""
+        data, response = self._read(desc.in_addr, desc.E)
+        linked = None
+        if response == RESP_OKAY and desc.link:
+            linked, response = self._read(desc.link_addr, desc.E)
+        if response != RESP_OKAY:
+            return JobOutcome(status=self._read_status(response))
+
+        if desc.bp_en and "bp" in self.units:
+            raise NotImplementedError("the BP pass is not part of this model")
+        primary = np.frombuffer(data, dtype=np.int8).astype(np.int64)
+        if linked is not None:
+            linked = np.frombuffer(linked, dtype=np.int8).astype(np.int64)
+        llr6, all_zero = ratercv.recover(primary, desc.K, desc.N, linked)
+        if all_zero:
+            return JobOutcome(status=ST_NOT_FOUND)
+
+        job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
+        tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
+        result = scl_fixed.decode_scl(llr6, tables, desc.list_size, rntis, trace=False)
+        if result.internal_error:
+            self.internal_errors = min(self.internal_errors + 1, COUNTER_MAX)
+            self.irq_status |= IRQ_INTERNAL
+        if not result.found:
+            return JobOutcome(status=ST_NOT_FOUND, engine=ENGINE_SCL, scl=result)
+        rnti = rntis[result.rnti_index] if desc.type == TYPE_DCI else 0
+        return JobOutcome(status=ST_OK, found=True, rnti=rnti, metric=result.metric,
+                          engine=ENGINE_SCL, payload=tuple(int(b) for b in result.payload),
+                          scl=result)
+
+    def encode(self, desc, result):
+        if "uci" not in self.units:
+            return ST_UNSUPPORTED
+        A, E = desc.K, desc.E
+        data, response = self._read(desc.in_addr, -(-A // 8))
+        if response != RESP_OKAY:
+            return self._read_status(response)
+        raw = np.frombuffer(data, dtype=np.uint8)
+        payload = ((raw[np.arange(A) // 8] >> (np.arange(A) % 8)) & 1).astype(np.uint8)
+        coded = chains.uci_encode(payload, E)
+        out = bytearray(-(-E // 8))
+        for j in np.flatnonzero(coded):
+            out[j // 8] |= 1 << (j % 8)
+        response = self.memory.response(desc.out_addr, len(out))
+        if response != RESP_OKAY:
+            return {RESP_SLVERR: ST_ERR_WR_SLVERR, RESP_DECERR: ST_ERR_WR_DECERR}[response]
+        self.memory.write(desc.out_addr, out)
+        result.writes.append((desc.out_addr, bytes(out)))
+        return ST_OK
+
+    @staticmethod
+    def member_record(base, desc, outcome):
+        """A member's view of its group's outcome."""
+        record = Record(**{**base.__dict__})
+        record.status = outcome.status
+        record.engine = outcome.engine
+        record.bp_class = BP_NOT_RUN
+        own = desc.job_rntis() if desc.type == TYPE_DCI else []
+        matched = outcome.found and (desc.type != TYPE_DCI or outcome.rnti in own)
+        if outcome.found and not matched:
+            record.status = ST_NOT_FOUND
+        if matched:
+            record.found = 1
+            record.rnti = outcome.rnti
+            record.rnti_idx = own.index(outcome.rnti) if desc.type == TYPE_DCI else 0
+            record.metric = outcome.metric
+            record.payload = outcome.payload
+        return record
+
+    # -------------------------------------------------------------------------
+    # Rings
+    # -------------------------------------------------------------------------
+    def _fetch_all(self, ring):
+        """Descriptors from CI to PI, with their ring index and fetch status."""
+        state = self.rings[ring]
+        fetched = []
+        if not state.enabled or state.aborting or self.halted or state.size == 0:
+            return fetched
+        while state.ci != state.pi:
+            index = state.ci
+            address = state.base + DESC_BYTES * index
+            data, response = self._read(address, DESC_BYTES)
+            visible = (state.pi - index) % state.size
+            seq = state.seq
+            state.seq = (state.seq + 1) & 0xFFFF
+            state.ci = (state.ci + 1) % state.size
+            fetched.append((index, seq, response, Descriptor.unpack(data), visible))
+        return fetched
+
+    def _plan_groups(self, ring, fetched, statuses):
+        """Leader position of every fetched descriptor, and the RNTI union per leader."""
+        leader = list(range(len(fetched)))
+        unions = {}
+        if ring != RING_HP:
+            return leader, unions
+        position = 0
+        while position < len(fetched):
+            _, _, response, desc, _ = fetched[position]
+            starts = (response == RESP_OKAY and statuses[position] == ST_OK
+                      and desc.type == TYPE_DCI and desc.occ_start)
+            if not starts:
+                position += 1
+                continue
+            members = range(position, min(position + desc.occ_cnt, len(fetched)))
+            latest = {}
+            for member in members:
+                _, _, member_response, member_desc, _ = fetched[member]
+                if (member_response != RESP_OKAY or statuses[member] != ST_OK
+                        or member_desc.link or member_desc.type != TYPE_DCI):
+                    continue
+                key = group_key(member_desc)
+                own = unique(member_desc.job_rntis())
+                head = latest.get(key)
+                if head is not None:
+                    union = unique(unions[head] + own)
+                    if len(union) <= 4:
+                        unions[head] = union
+                        leader[member] = head
+                        continue
+                latest[key] = member
+                unions[member] = own
+            position = members.stop
+        return leader, unions
+
+    def run(self):
+        """Fetch and complete every visible descriptor of the enabled rings."""
+        result = RunResult()
+        for ring in (RING_HP, RING_NP):
+            fetched = self._fetch_all(ring)
+            statuses = [checks.field_check(desc, ring, visible) if response == RESP_OKAY
+                        else None for _, _, response, desc, visible in fetched]
+            leader, unions = self._plan_groups(ring, fetched, statuses)
+            outcomes = {}
+
+            for position, (index, seq, response, desc, _) in enumerate(fetched):
+                base = Record(ring=ring, seq=seq, tag=desc.tag)
+                if response != RESP_OKAY:
+                    base.tag = 0
+                    base.status = (ST_ERR_DESC_SLVERR if response == RESP_SLVERR
+                                   else ST_ERR_DESC_DECERR)
+                    record = base
+                elif statuses[position] != ST_OK:
+                    base.status = statuses[position]
+                    record = base
+                elif desc.type == TYPE_UCI:
+                    base.status = self.encode(desc, result)
+                    record = base
+                else:
+                    head = leader[position]
+                    if head not in outcomes:
+                        rntis = []
+                        if desc.type == TYPE_DCI:
+                            rntis = unions.get(head) or desc.job_rntis()
+                        outcomes[head] = self.decode(desc, rntis)
+                    record = self.member_record(base, desc, outcomes[head])
+                    if head != position:
+                        record.follower = 1
+                        record.leader = fetched[head][0]
+                result.records[ring].append(record)
+                result.descriptors[ring].append(desc)
+                self.pending.append(record)
+            result.outcomes[ring] = outcomes
+        self._flush(result)
+        return result
+
+
+def unique(values):
+    out = []
+    for value in values:
+        if value not in out:
+            out.append(value)
+    return out
+
+
+def group_key(desc):
+    return (desc.in_addr, desc.cce, desc.agg, desc.log2n, desc.K, desc.E, desc.list_log2,
+            desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term)
+
