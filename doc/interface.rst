@@ -346,8 +346,8 @@ No.   Status                    Failing condition
 8     ``ERR_OCC`` 0x17          ``OCC_START`` with ``OCC_CNT`` outside 1 to 48
 9     ``ERR_RNTI`` 0x18         DCI with ``RNTI_CNT`` outside 1 to 4
 10    ``ERR_TERM`` 0x19         decode job with ``TERM`` = 3
-11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` and ``BP_ITER`` = 0, or
-                                ``BP_SCALE`` outside 1 to 16
+11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` set and either ``BP_ITER``
+                                = 0 or ``BP_SCALE`` outside 1 to 16
 12    ``ERR_LINK`` 0x1B         ``LINK`` on a PBCH or UCI job
 13    ``ERR_ALIGN`` 0x1C        UCI ``OUT_ADDR`` not 16-byte aligned
 14    ``ERR_OCC_VISIBLE`` 0x1D  ``OCC_START`` with ``OCC_CNT`` larger than the number of
