@@ -1,0 +1,299 @@
+# ---------------------------------------------------------------------------
+# test_ratercv.py : rate recovery against the bit-exact model
+# ---------------------------------------------------------------------------
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+from ratercv_env import (RESP_DECERR, RESP_OKAY, RESP_SLVERR, AddressPool, Job,
+                         RateRecoveryBench, k_for_mode, random_llrs)
+
+E_MAX = 8192
+
+
+def make_job(rng, pool, log2n, e, k, slot=None, link=False, low=-128, high=127):
+    primary = random_llrs(rng, e, low, high)
+    job = Job(slot=rng.randrange(8) if slot is None else slot, log2n=log2n, e=e, k=k,
+              primary=primary, in_addr=pool.take(e))
+    if link:
+        job.linked = random_llrs(rng, e, low, high)
+        job.link_addr = pool.take(e)
+    return job
+
+
+def random_job(rng, pool, link=None):
+    log2n = rng.randint(5, 9)
+    n = 1 << log2n
+    mode = rng.choice(["puncturing", "shortening", "repetition"])
+    if mode == "repetition":
+        e = rng.randint(n, min(E_MAX, 6 * n))
+        k = rng.randint(1, n)
+    elif mode == "puncturing":
+        e = rng.randint(3, n - 1)
+        k = k_for_mode(rng, mode, e, n)
+    else:
+        e = rng.randint(1, n - 1)
+        k = k_for_mode(rng, mode, e, n)
+    if link is None:
+        link = rng.random() < 0.3
+    return make_job(rng, pool, log2n, e, k, link=link)
+
+
+# ---------------------------------------------------------------------------
+# Every start offset mod 16 in every mode and every N
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(log2n=[5, 6, 7, 8, 9])
+async def test_offsets(dut, log2n):
+    rng = random.Random(100 + log2n)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.1, store_stall=0.1)
+    await bench.start()
+    pool = AddressPool(rng)
+    n = 1 << log2n
+    for residue in range(16):
+        # puncturing starts at position N - E
+        choices = [e for e in range(3, n) if (n - e) % 16 == residue]
+        e = rng.choice(choices)
+        job = make_job(rng, pool, log2n, e, k_for_mode(rng, "puncturing", e, n))
+        assert job.mode == "puncturing"
+        await bench.run_job(job)
+
+        # shortening ends with a partial beat of E mod 16 LLRs
+        choices = [e for e in range(1, n) if e % 16 == residue]
+        e = rng.choice(choices)
+        job = make_job(rng, pool, log2n, e, k_for_mode(rng, "shortening", e, n))
+        assert job.mode == "shortening"
+        await bench.run_job(job)
+
+        # repetition wraps the circular buffer mid-beat when E mod 16 is not 0
+        choices = [e for e in range(n, min(E_MAX, 3 * n + 16) + 1) if e % 16 == residue]
+        e = rng.choice(choices)
+        job = make_job(rng, pool, log2n, e, rng.randint(1, n))
+        assert job.mode == "repetition"
+        await bench.run_job(job)
+
+
+# ---------------------------------------------------------------------------
+# Puncturing and shortening boundary, and E around N
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_mode_boundaries(dut):
+    rng = random.Random(200)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.2, store_stall=0.2)
+    await bench.start()
+    pool = AddressPool(rng)
+    for log2n in range(5, 10):
+        n = 1 << log2n
+        for e in sorted({16, n // 2, n - 16} - {0}):
+            if e >= n:
+                continue
+            # 16K = 7E is puncturing, one more K is shortening
+            k = 7 * e // 16
+            job = make_job(rng, pool, log2n, e, k)
+            assert 16 * k == 7 * e and job.mode == "puncturing"
+            await bench.run_job(job)
+            job = make_job(rng, pool, log2n, e, k + 1)
+            assert job.mode == "shortening"
+            await bench.run_job(job)
+        for e in (n - 1, n, n + 1, 2 * n, 2 * n + 1):
+            k = rng.randint(1, min(e, n))
+            await bench.run_job(make_job(rng, pool, log2n, e, k))
+
+
+# ---------------------------------------------------------------------------
+# Repetition with large LLRs saturates every position
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_repetition_saturation(dut):
+    rng = random.Random(300)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.05, store_stall=0.05)
+    await bench.start()
+    pool = AddressPool(rng)
+
+    # Constant full-scale input
+    for value, expect in ((127, 31), (-128, -31), (32, 31), (-32, -31)):
+        job = make_job(rng, pool, 5, E_MAX, 20)
+        job.primary = np.full(E_MAX, value, dtype=np.int64)
+        _, llr, _ = job.expected()
+        assert llr == [expect] * 32
+        await bench.run_job(job)
+
+    # Large random values: every position saturates on the way, and the
+    # result depends on the order of the adds
+    for log2n in (5, 7, 9):
+        job = make_job(rng, pool, log2n, E_MAX, 64)
+        signs = np.array([rng.choice((-1, 1)) for _ in range(E_MAX)], dtype=np.int64)
+        job.primary = signs * np.array([rng.randint(40, 128) for _ in range(E_MAX)])
+        job.primary = np.clip(job.primary, -128, 127)
+        await bench.run_job(job)
+
+    # Linked buffers of opposite sign: the link wins by saturation
+    job = make_job(rng, pool, 6, E_MAX, 30, link=True)
+    job.primary = np.full(E_MAX, 100, dtype=np.int64)
+    job.linked = np.full(E_MAX, -100, dtype=np.int64)
+    _, llr, _ = job.expected()
+    assert llr == [-31] * 64
+    await bench.run_job(job)
+
+    # Order-sensitive pattern: +31, +31, -31 saturates to 0, where the exact
+    # sum would be +31
+    pattern = np.array([31] * 32 + [31] * 32 + [-31] * 32, dtype=np.int64)
+    job = make_job(rng, pool, 5, len(pattern), 10)
+    job.primary = pattern
+    _, llr, all_zero = job.expected()
+    assert llr == [0] * 32 and all_zero
+    await bench.run_job(job)
+
+
+# ---------------------------------------------------------------------------
+# Linked candidates
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_linked(dut):
+    rng = random.Random(400)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.2, store_stall=0.2, req_stall=0.3)
+    await bench.start()
+    pool = AddressPool(rng)
+    for _ in range(30):
+        await bench.run_job(random_job(rng, pool, link=True))
+
+
+# ---------------------------------------------------------------------------
+# Read errors
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_read_errors(dut):
+    rng = random.Random(500)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.2, store_stall=0.2)
+    await bench.start()
+    pool = AddressPool(rng)
+    cases = [
+        (RESP_SLVERR, None),
+        (RESP_DECERR, None),
+        (RESP_SLVERR, RESP_OKAY),
+        (RESP_OKAY, RESP_SLVERR),
+        (RESP_OKAY, RESP_DECERR),
+        (RESP_DECERR, RESP_SLVERR),
+        (RESP_SLVERR, RESP_DECERR),
+    ]
+    for primary_err, link_err in cases:
+        for _ in range(2):
+            job = random_job(rng, pool, link=link_err is not None)
+            job.primary_err = primary_err
+            job.link_err = RESP_OKAY if link_err is None else link_err
+            await bench.run_job(job)
+            # the next job starts from a clean accumulator
+            await bench.run_job(random_job(rng, pool))
+
+
+# ---------------------------------------------------------------------------
+# All-zero flag
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_all_zero(dut):
+    rng = random.Random(600)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.1, store_stall=0.1)
+    await bench.start()
+    pool = AddressPool(rng)
+    cases = []
+    # puncturing of zeros: every position 0
+    cases.append((7, 100, 20, np.zeros(100, dtype=np.int64), True))
+    # shortening of zeros: known bits are +31
+    cases.append((7, 100, 60, np.zeros(100, dtype=np.int64), False))
+    # repetition that cancels exactly
+    values = [rng.randint(-20, 20) for _ in range(64)]
+    cases.append((6, 128, 30, np.array(values + [-v for v in values], dtype=np.int64), True))
+    # one nonzero LLR among zeros
+    single = np.zeros(512, dtype=np.int64)
+    single[rng.randrange(512)] = -1
+    cases.append((9, 512, 100, single, False))
+    for log2n, e, k, primary, expect in cases:
+        job = make_job(rng, pool, log2n, e, k)
+        job.primary = primary
+        assert job.expected()[2] == expect
+        await bench.run_job(job)
+    # a zero job after a nonzero one
+    job = make_job(rng, pool, 9, 600, 100)
+    await bench.run_job(job)
+    job = make_job(rng, pool, 9, 600, 100)
+    job.primary = np.zeros(600, dtype=np.int64)
+    await bench.run_job(job)
+
+
+# ---------------------------------------------------------------------------
+# Random jobs with heavy stalls
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_random_stalls(dut):
+    rng = random.Random(700)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.5, store_stall=0.6, req_stall=0.5,
+                              done_stall=0.5, max_latency=20)
+    await bench.start()
+    pool = AddressPool(rng)
+    for _ in range(40):
+        await bench.run_job(random_job(rng, pool))
+
+
+# ---------------------------------------------------------------------------
+# Back-to-back jobs without stalls
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_throughput(dut):
+    rng = random.Random(800)
+    bench = RateRecoveryBench(dut, rng, max_latency=0)
+    await bench.start()
+    pool = AddressPool(rng)
+    for log2n, e in ((9, 8192), (9, 512), (8, 256), (5, 1024)):
+        job = make_job(rng, pool, log2n, e, 40)
+        cycles = await bench.run_job(job)
+        beats = e // 16
+        # fetch, flush, de-interleaved drain, done; the drain takes two cycles
+        # for some rows below N = 512
+        rows = (1 << log2n) // 16
+        bound = beats + 2 * rows + 24
+        assert cycles <= bound, f"N={1 << log2n} E={e}: {cycles} cycles, bound {bound}"
+        dut._log.info("N=%d E=%d: %d cycles from start to done", 1 << log2n, e, cycles)
+
+
+# ---------------------------------------------------------------------------
+# Reset in mid-traffic, then a start in the first cycle after it
+# ---------------------------------------------------------------------------
+async def check_reset_outputs(dut, cycles):
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        for name in ("rr_start_ready", "rr_done_valid", "llr_rd_req_valid",
+                     "llr_rd_rsp_ready", "st_wr_valid"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+
+
+@cocotb.test()
+@cocotb.parametrize(phase=["fetch", "drain", "done"])
+async def test_reset_mid_job(dut, phase):
+    rng = random.Random(900 + ["fetch", "drain", "done"].index(phase))
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.3, store_stall=0.5, done_stall=0.0)
+    await bench.start()
+    pool = AddressPool(rng)
+    for _ in range(4):
+        job = make_job(rng, pool, 9, 2000, 100, link=True)
+        bench.rows.clear()
+        await bench.issue(job)
+        for _ in range(5000):
+            await RisingEdge(dut.clk)
+            if phase == "fetch" and bench.beats_taken > 20:
+                break
+            if phase == "drain" and len(bench.rows) > 3:
+                break
+            if phase == "done" and int(dut.rr_done_valid.value):
+                break
+        else:
+            raise AssertionError(f"watchdog: phase {phase} not reached")
+        dut.rr_done_ready.value = 0
+        bench.done_stall = 1.0
+        dut.rst_n.value = 0
+        await check_reset_outputs(dut, 3)
+        bench.done_stall = 0.0
+        await bench.reset(1)
+        # start offered in the first cycle after reset
+        await bench.run_job(random_job(rng, pool))

@@ -1,0 +1,5 @@
+// ---------------------------------------------------------------------------
+// llr_store_chk.f : channel LLR store checker and bind
+// ---------------------------------------------------------------------------
+rtl/llr_store/tmg_llr_store_chk.sv
+rtl/llr_store/tmg_llr_store_bind.sv

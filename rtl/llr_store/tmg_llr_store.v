@@ -1,0 +1,278 @@
+// ---------------------------------------------------------------------------
+// tmg_llr_store.v : SECDED channel LLR store with three ports
+// ---------------------------------------------------------------------------
+`default_nettype none
+
+module tmg_llr_store (
+    clk,
+    rst_n,
+    st_wr_valid,
+    st_wr_ready,
+    st_wr_slot,
+    st_wr_row,
+    st_wr_data,
+    ld_req_valid,
+    ld_req_ready,
+    ld_req_slot,
+    ld_req_row,
+    ld_rsp_valid,
+    ld_rsp_data,
+    ld_rsp_corrected,
+    ld_rsp_uncorrectable,
+    ecc_event_valid,
+    ecc_event_uncorrectable,
+    ecc_event_addr,
+    ecc_event_syndrome,
+    ecc_inject
+);
+
+  `include "tmg_defs.vh"
+
+  localparam integer LOADERS = 2;
+  localparam integer PORTS = 3;
+  localparam integer STORE_ROWS = SLOTS * ROWS_PER_SLOT;
+  localparam integer DECODE_LATENCY = 2;
+
+  // Requesters in round-robin order
+  localparam integer PORT_WRITE = 0;
+  localparam integer PORT_LOAD0 = 1;
+  localparam integer PORT_LOAD1 = 2;
+
+  // ECC_INJECT fields
+  localparam integer INJECT_ARM_BIT = 0;
+  localparam integer INJECT_DOUBLE_BIT = 1;
+  localparam integer INJECT_FIRST_LSB = 8;
+  localparam integer INJECT_SECOND_LSB = 16;
+  localparam integer INJECT_POS_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Write port
+  input wire st_wr_valid;
+  output wire st_wr_ready;
+  input wire [SLOT_W-1:0] st_wr_slot;
+  input wire [ROW_W-1:0] st_wr_row;
+  input wire [ROW_DATA_W-1:0] st_wr_data;
+
+  // Loader ports
+  input wire [LOADERS-1:0] ld_req_valid;
+  output wire [LOADERS-1:0] ld_req_ready;
+  input wire [LOADERS*SLOT_W-1:0] ld_req_slot;
+  input wire [LOADERS*ROW_W-1:0] ld_req_row;
+  output wire [LOADERS-1:0] ld_rsp_valid;
+  output wire [LOADERS*ROW_DATA_W-1:0] ld_rsp_data;
+  output wire [LOADERS-1:0] ld_rsp_corrected;
+  output wire [LOADERS-1:0] ld_rsp_uncorrectable;
+
+  // Error reporting and injection
+  output wire ecc_event_valid;
+  output wire ecc_event_uncorrectable;
+  output wire [STORE_ADDR_W-1:0] ecc_event_addr;
+  output wire [ROW_CHECK_W-1:0] ecc_event_syndrome;
+  input wire [31:0] ecc_inject;
+
+  // ===========================================================================
+  // Round-robin arbitration
+  // ===========================================================================
+  reg  [PORTS-1:0] grant;
+  reg  [PORTS-1:0] last_grant_reg;
+  wire [PORTS-1:0] request;
+
+  assign request = {ld_req_valid, st_wr_valid} & {PORTS{rst_n}};
+
+  // The port after the last one granted goes first
+  always @* begin
+    grant = {PORTS{1'b0}};
+    case (last_grant_reg)
+      3'b001: begin
+        if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
+        else if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
+        else if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
+      end
+      3'b010: begin
+        if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
+        else if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
+        else if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
+      end
+      default: begin
+        if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
+        else if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
+        else if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_grant_reg <= 3'b100;
+    end else if (grant != {PORTS{1'b0}}) begin
+      last_grant_reg <= grant;
+    end
+  end
+
+  assign st_wr_ready  = grant[PORT_WRITE];
+  assign ld_req_ready = grant[PORT_LOAD1:PORT_LOAD0];
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  // The arm bit is taken on its rising edge, so the register keeps reading 1
+  // after the injection until software writes it to 0 again.
+  reg                        arm_seen_reg;
+  reg                        armed_reg;
+  reg     [  ROW_CODE_W-1:0] inject_mask_reg;
+  reg     [  ROW_CODE_W-1:0] inject_mask_next;
+  reg     [INJECT_POS_W-1:0] first_position;
+  reg     [INJECT_POS_W-1:0] second_position;
+  integer                    position;
+
+  always @* begin
+    first_position  = ecc_inject[INJECT_FIRST_LSB+:INJECT_POS_W];
+    second_position = ecc_inject[INJECT_SECOND_LSB+:INJECT_POS_W];
+    for (position = 0; position < ROW_CODE_W; position = position + 1) begin
+      inject_mask_next[position] = (first_position == position[INJECT_POS_W-1:0]) ^
+          (ecc_inject[INJECT_DOUBLE_BIT] && (second_position == position[INJECT_POS_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    inject_mask_reg <= inject_mask_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_seen_reg <= 1'b0;
+      armed_reg    <= 1'b0;
+    end else begin
+      arm_seen_reg <= ecc_inject[INJECT_ARM_BIT];
+      if (ecc_inject[INJECT_ARM_BIT] && !arm_seen_reg) begin
+        armed_reg <= 1'b1;
+      end else if (grant[PORT_WRITE]) begin
+        armed_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RAM access
+  // ===========================================================================
+  reg  [STORE_ADDR_W-1:0] ram_addr;
+  wire [ ROW_CHECK_W-1:0] write_check;
+  wire [  ROW_CODE_W-1:0] write_code;
+  wire [  ROW_CODE_W-1:0] ram_rdata;
+  wire                    ram_ce;
+  wire                    ram_we;
+
+  tmg_secded_enc #(
+      .DATA_W (ROW_DATA_W),
+      .CHECK_W(ROW_CHECK_W)
+  ) u_encoder (
+      .data (st_wr_data),
+      .check(write_check)
+  );
+
+  assign write_code = {write_check, st_wr_data} ^ (armed_reg ? inject_mask_reg : {ROW_CODE_W{1'b0}});
+
+  always @* begin
+    case (1'b1)
+      grant[PORT_LOAD0]: ram_addr = {ld_req_slot[0+:SLOT_W], ld_req_row[0+:ROW_W]};
+      grant[PORT_LOAD1]: ram_addr = {ld_req_slot[SLOT_W+:SLOT_W], ld_req_row[ROW_W+:ROW_W]};
+      default:           ram_addr = {st_wr_slot, st_wr_row};
+    endcase
+  end
+
+  assign ram_ce = (grant != {PORTS{1'b0}});
+  assign ram_we = grant[PORT_WRITE];
+
+  tmg_ram_sp #(
+      .DEPTH (STORE_ROWS),
+      .WIDTH (ROW_CODE_W),
+      .MACRO ("fakeram_256x128"),
+      .ADDR_W(STORE_ADDR_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(write_code),
+      .rdata(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Read tags
+  // ===========================================================================
+  // The loader and address of each read follow the RAM and the decoder, so a
+  // response leaves exactly STORE_RD_LATENCY cycles after its request.
+  reg                    read_valid_reg;
+  reg                    read_loader_reg;
+  reg [STORE_ADDR_W-1:0] read_addr_reg;
+  reg                    decode_loader_reg;
+  reg [STORE_ADDR_W-1:0] decode_addr_reg;
+  reg                    out_loader_reg;
+  reg [STORE_ADDR_W-1:0] out_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= ram_ce && !ram_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_loader_reg   <= grant[PORT_LOAD1];
+    read_addr_reg     <= ram_addr;
+    decode_loader_reg <= read_loader_reg;
+    decode_addr_reg   <= read_addr_reg;
+    out_loader_reg    <= decode_loader_reg;
+    out_addr_reg      <= decode_addr_reg;
+  end
+
+  // ===========================================================================
+  // Decoder
+  // ===========================================================================
+  wire                   decoded_valid;
+  wire [ ROW_DATA_W-1:0] decoded_data;
+  wire                   decoded_corrected;
+  wire                   decoded_uncorrectable;
+  wire [ROW_CHECK_W-1:0] decoded_syndrome;
+
+  tmg_secded_dec #(
+      .DATA_W (ROW_DATA_W),
+      .CHECK_W(ROW_CHECK_W),
+      .LATENCY(DECODE_LATENCY)
+  ) u_decoder (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (read_valid_reg),
+      .in_data          (ram_rdata[ROW_DATA_W-1:0]),
+      .in_check         (ram_rdata[ROW_CODE_W-1:ROW_DATA_W]),
+      .out_valid        (decoded_valid),
+      .out_data         (decoded_data),
+      .out_corrected    (decoded_corrected),
+      .out_uncorrectable(decoded_uncorrectable),
+      .out_syndrome     (decoded_syndrome)
+  );
+
+  // ===========================================================================
+  // Responses and events
+  // ===========================================================================
+  wire [LOADERS-1:0] response_lane;
+
+  // Responses are gated with rst_n like the request side, so nothing leaves
+  // in a reset cycle.
+  assign response_lane = {out_loader_reg, !out_loader_reg} & {LOADERS{decoded_valid && rst_n}};
+  assign ld_rsp_valid = response_lane;
+  assign ld_rsp_data = {LOADERS{decoded_data}};
+  assign ld_rsp_corrected = response_lane & {LOADERS{decoded_corrected}};
+  assign ld_rsp_uncorrectable = response_lane & {LOADERS{decoded_uncorrectable}};
+
+  assign ecc_event_valid = rst_n && (decoded_corrected || decoded_uncorrectable);
+  assign ecc_event_uncorrectable = rst_n && decoded_uncorrectable;
+  assign ecc_event_addr = out_addr_reg;
+  assign ecc_event_syndrome = decoded_syndrome;
+
+endmodule
+
+`default_nettype wire

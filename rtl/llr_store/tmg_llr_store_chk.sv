@@ -1,0 +1,117 @@
+// ---------------------------------------------------------------------------
+// tmg_llr_store_chk.sv : store arbitration and response timing checks
+// ---------------------------------------------------------------------------
+module tmg_llr_store_chk #(
+    parameter int RD_LATENCY = 3
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        st_wr_valid,
+    input logic        st_wr_ready,
+    input logic [ 2:0] st_wr_slot,
+    input logic [ 4:0] st_wr_row,
+    input logic [95:0] st_wr_data,
+    input logic [ 1:0] ld_req_valid,
+    input logic [ 1:0] ld_req_ready,
+    input logic [ 5:0] ld_req_slot,
+    input logic [ 9:0] ld_req_row,
+    input logic [ 1:0] ld_rsp_valid,
+    input logic [ 1:0] ld_rsp_corrected,
+    input logic [ 1:0] ld_rsp_uncorrectable,
+    input logic        ecc_event_valid,
+    input logic        ecc_event_uncorrectable,
+    input logic        ram_ce,
+    input logic        ram_we
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Checks start with the first reset, because the registers hold anything
+  // before it. The flag needs its initial value for that.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+  // Hold properties also sample rst_n in the antecedent. A sender may drop
+  // its request in the last reset cycle, where disable iff already sees the
+  // reset released.
+  a_write_hold :
+  assert property (disable iff (!checking)
+    rst_n && st_wr_valid && !st_wr_ready |=> st_wr_valid && $stable(
+      {st_wr_slot, st_wr_row, st_wr_data}
+  ));
+
+  // One access a cycle, and the RAM sees exactly the accepted one
+  a_one_access :
+  assert property (disable iff (!checking) $onehot0(
+      {st_wr_valid && st_wr_ready, ld_req_valid & ld_req_ready}
+  ));
+
+  a_ram_access :
+  assert property (disable iff (!checking)
+    ram_ce == ((st_wr_valid && st_wr_ready) || |(ld_req_valid & ld_req_ready)) &&
+    (ram_we == (st_wr_valid && st_wr_ready)));
+
+  a_ready_only_granted :
+  assert property (disable iff (!checking)
+    ((st_wr_ready && !st_wr_valid) || |(ld_req_ready & ~ld_req_valid)) == 1'b0);
+
+  // Round robin: a waiting request is taken within two cycles
+  a_write_served :
+  assert property (disable iff (!checking)
+    rst_n && st_wr_valid && !st_wr_ready ##1 st_wr_valid && !st_wr_ready |=> st_wr_ready);
+
+  a_reset_quiet :
+  assert property (!rst_n |-> !st_wr_ready && ld_req_ready == 2'b00 && ld_rsp_valid == 2'b00 &&
+      !ecc_event_valid);
+
+  // ===========================================================================
+  // Loader responses
+  // ===========================================================================
+  for (genvar loader = 0; loader < 2; loader++) begin : g_loader
+    a_request_hold :
+    assert property (disable iff (!checking)
+      rst_n && ld_req_valid[loader] && !ld_req_ready[loader] |=> ld_req_valid[loader] &&
+        $stable(
+        {ld_req_slot[3*loader+:3], ld_req_row[5*loader+:5]}
+    ));
+
+    a_request_served :
+    assert property (disable iff (!checking)
+      rst_n && ld_req_valid[loader] && !ld_req_ready[loader] ##1
+        ld_req_valid[loader] && !ld_req_ready[loader] |=> ld_req_ready[loader]);
+
+    a_response_follows :
+    assert property (disable iff (!checking)
+      ld_req_valid[loader] && ld_req_ready[loader] |-> ##RD_LATENCY ld_rsp_valid[loader]);
+
+    a_response_requested :
+    assert property (disable iff (!checking) ld_rsp_valid[loader] |-> $past(
+        ld_req_valid[loader] && ld_req_ready[loader], RD_LATENCY
+    ));
+
+    a_flags_with_response :
+    assert property (disable iff (!checking)
+      (ld_rsp_corrected[loader] || ld_rsp_uncorrectable[loader]) |-> ld_rsp_valid[loader] &&
+        !(ld_rsp_corrected[loader] && ld_rsp_uncorrectable[loader]));
+  end
+
+  a_event_with_response :
+  assert property (disable iff (!checking)
+    ecc_event_valid == |(ld_rsp_corrected | ld_rsp_uncorrectable) &&
+    ecc_event_uncorrectable == |ld_rsp_uncorrectable);
+
+endmodule

@@ -1,0 +1,6 @@
+// ---------------------------------------------------------------------------
+// ratercv_chk.f : rate-recovery checkers and binds
+// ---------------------------------------------------------------------------
+rtl/ratercv/tmg_ratercv_chk.sv
+rtl/ratercv/tmg_ratercv_drain_chk.sv
+rtl/ratercv/tmg_ratercv_bind.sv

@@ -1,0 +1,165 @@
+// ---------------------------------------------------------------------------
+// tmg_ratercv_chk.sv : rate-recovery handshake and accumulator checks
+// ---------------------------------------------------------------------------
+module tmg_ratercv_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rr_start_valid,
+    input logic        rr_start_ready,
+    input logic [ 2:0] rr_start_slot,
+    input logic [39:0] rr_start_in_addr,
+    input logic        rr_start_link,
+    input logic [39:0] rr_start_link_addr,
+    input logic [13:0] rr_start_e,
+    input logic [ 3:0] rr_start_log2n,
+    input logic [10:0] rr_start_k,
+    input logic        rr_done_valid,
+    input logic        rr_done_ready,
+    input logic [ 2:0] rr_done_slot,
+    input logic [ 1:0] rr_done_err,
+    input logic        rr_done_all_zero,
+    input logic        llr_rd_req_valid,
+    input logic        llr_rd_req_ready,
+    input logic [39:0] llr_rd_req_addr,
+    input logic [13:0] llr_rd_req_bytes,
+    input logic        llr_rd_rsp_valid,
+    input logic        llr_rd_rsp_ready,
+    input logic        st_wr_valid,
+    input logic        st_wr_ready,
+    input logic [ 2:0] st_wr_slot,
+    input logic [ 4:0] st_wr_row,
+    input logic [95:0] st_wr_data,
+    input logic [ 3:0] log2n_reg,
+    input logic [ 1:0] requests_reg,
+    input logic [ 1:0] lasts_reg,
+    input logic [ 2:0] state_reg,
+    input logic        in_valid_reg,
+    input logic [15:0] in_lane_en_reg,
+    input logic [ 3:0] rotation,
+    input logic        bank_valid_reg,
+    input logic [15:0] bank_en_reg,
+    input logic [79:0] acc_row_reg,
+    input logic [ 4:0] row_mask_reg
+);
+
+  localparam logic [2:0] STATE_DRAIN = 3'd4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Checks start with the first reset, because the registers hold anything
+  // before it. The flag needs its initial value for that.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  // Hold properties also sample rst_n in the antecedent. A sender may drop
+  // its request in the last reset cycle, where disable iff already sees the
+  // reset released.
+  a_start_hold :
+  assert property (disable iff (!checking)
+    rst_n && rr_start_valid && !rr_start_ready |=> rr_start_valid &&
+      $stable(
+      {rr_start_slot, rr_start_in_addr, rr_start_link, rr_start_link_addr,
+               rr_start_e, rr_start_log2n, rr_start_k}
+  ));
+
+  a_done_hold :
+  assert property (disable iff (!checking)
+    rst_n && rr_done_valid && !rr_done_ready |=> rr_done_valid &&
+      $stable(
+      {rr_done_slot, rr_done_err, rr_done_all_zero}
+  ));
+
+  a_request_hold :
+  assert property (disable iff (!checking)
+    rst_n && llr_rd_req_valid && !llr_rd_req_ready |=> llr_rd_req_valid &&
+      $stable(
+      {llr_rd_req_addr, llr_rd_req_bytes}
+  ));
+
+  a_row_hold :
+  assert property (disable iff (!checking)
+    rst_n && st_wr_valid && !st_wr_ready |=> st_wr_valid && $stable(
+      {st_wr_slot, st_wr_row, st_wr_data}
+  ));
+
+  // A beat never arrives without a request in flight, and is always taken
+  a_beat_requested :
+  assert property (disable iff (!checking) llr_rd_rsp_valid |-> requests_reg != lasts_reg);
+
+  a_beat_taken :
+  assert property (disable iff (!checking) llr_rd_rsp_valid |-> llr_rd_rsp_ready);
+
+  // Nothing offered or taken in reset
+  a_reset_quiet :
+  assert property (!rst_n |-> !rr_start_ready && !rr_done_valid && !llr_rd_req_valid &&
+      !llr_rd_rsp_ready && !st_wr_valid);
+
+  // ===========================================================================
+  // Accumulator banks
+  // ===========================================================================
+  // Lane l of a beat goes to bank (l + rotation) mod 16. Each bank takes at
+  // most one lane, and exactly the banks with a lane are written next cycle.
+  function automatic logic [15:0] lanes_of_bank(input logic [15:0] enable, input logic [3:0] rotate,
+                                                input logic [3:0] bank);
+    logic [15:0] lanes;
+    for (int lane = 0; lane < 16; lane++) begin
+      lanes[lane] = enable[lane] && (4'(lane + rotate) == bank);
+    end
+    return lanes;
+  endfunction
+
+  for (genvar bank = 0; bank < 16; bank++) begin : g_bank
+    a_one_lane_per_bank :
+    assert property (disable iff (!checking) in_valid_reg |-> $countones(
+        lanes_of_bank(in_lane_en_reg, rotation, 4'(bank))
+    ) <= 1);
+
+    a_bank_written :
+    assert property (disable iff (!checking) 1'b1 |=> bank_en_reg[bank] == $past(
+        in_valid_reg && |lanes_of_bank(in_lane_en_reg, rotation, 4'(bank))
+    ));
+
+    a_bank_row_in_range :
+    assert property (disable iff (!checking)
+      bank_en_reg[bank] |-> acc_row_reg[5*bank+:5] <= row_mask_reg);
+  end
+
+  a_no_write_in_drain :
+  assert property (disable iff (!checking) !(bank_valid_reg && state_reg == STATE_DRAIN));
+
+  // ===========================================================================
+  // Store rows
+  // ===========================================================================
+  // Rows leave in order, once each, and a good job writes N/16 of them.
+  int unsigned next_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (rr_start_valid && rr_start_ready)) begin
+      next_row <= 0;
+    end else if (st_wr_valid && st_wr_ready) begin
+      next_row <= next_row + 1;
+    end
+  end
+
+  a_row_order :
+  assert property (disable iff (!checking) st_wr_valid |-> st_wr_row == 5'(next_row));
+
+  a_rows_complete :
+  assert property (disable iff (!checking)
+    rr_done_valid |-> next_row == ((rr_done_err == 2'b00) ? (1 << (log2n_reg - 4)) : 0));
+
+endmodule
