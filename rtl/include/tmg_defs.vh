@@ -330,6 +330,17 @@ localparam integer INFO_IS_CRC_BIT  = 32;
 localparam integer INFO_MAX         = 164;
 
 // ===========================================================================
+// Common modules and CRC
+// ===========================================================================
+localparam integer SECDED_DEC_LATENCY = 2;
+localparam integer CRC_CALC_LATENCY   = 1;
+localparam integer CRC_CHECK_LATENCY  = 11;
+localparam integer RAM_REG_LIMIT_BITS = 4096;
+localparam [1:0]   CRC_POLY_24C       = 2'd0;
+localparam [1:0]   CRC_POLY_11        = 2'd1;
+localparam [1:0]   CRC_POLY_6         = 2'd2;
+
+// ===========================================================================
 // Sorter
 // ===========================================================================
 localparam integer SORT_IN          = 16;

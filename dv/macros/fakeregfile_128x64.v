@@ -1,0 +1,36 @@
+// ---------------------------------------------------------------------------
+// fakeregfile_128x64.v : simulation model of the 128 x 64 register file
+// ---------------------------------------------------------------------------
+`default_nettype none
+
+module fakeregfile_128x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 6:0] raddr_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    output reg  [63:0] rdata_out
+);
+
+  reg [63:0] mem[0:127];
+
+  // Write under the bit mask
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read of the address being written in the same cycle returns the old word.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
+
+`default_nettype wire
