@@ -1,0 +1,4 @@
+// ---------------------------------------------------------------------------
+// sorter.f : path sorter
+// ---------------------------------------------------------------------------
+rtl/sorter/tmg_sorter.v
