@@ -40,17 +40,19 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test model-test elab mutants mutants-ci ci no-builds FORCE
+.PHONY: help lint test model-test bler bler-short elab mutants mutants-ci ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
 	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
+	@echo "bler-short  the same with fewer codewords (run by ci)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
-	@echo "ci          lint test elab mutants-ci"
+	@echo "ci          lint test elab mutants-ci bler-short"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
 
 no-builds:
@@ -89,4 +91,79 @@ mutants:
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --units-file dv/mutants/ci_units.txt
 
-ci: lint test elab mutants-ci
+# ---------------------------------------------------------------------------
+# BLER of the bit-exact model
+# ---------------------------------------------------------------------------
+# DCI with K = 64 on QPSK over AWGN at E = 216 and E = 864, list size 8. The
+# run fails when the gap to the float decoder at BLER 1e-2 exceeds 0.25 dB.
+BLER     := $(PYTHON) -m tmg_model.bler --payload 40 --list 8 --max-gap 0.25
+BLER_216 := --e 216 --snr -2 -1.75 -1.5 -1.25 -1 -0.75 -0.5
+BLER_864 := --e 864 --snr -8.5 -8.25 -8 -7.75 -7.5 -7.25 -7
+BLER_OUT := $(CURDIR)/build/bler
+
+# $(call bler_run,ARGUMENTS,REPORT)
+bler_run = cd dv/model && $(BLER) $(1) > $(BLER_OUT)/$(2); status=$$?; \
+           cat $(BLER_OUT)/$(2); exit $$status
+
+bler:
+	@mkdir -p $(BLER_OUT)
+	$(call bler_run,$(BLER_216) --codewords 4000,e216.txt)
+	$(call bler_run,$(BLER_864) --codewords 4000,e864.txt)
+
+bler-short:
+	@mkdir -p $(BLER_OUT)
+	$(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt)
+	$(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt)
+
+ci: lint test elab mutants-ci bler-short
+
+# ---------------------------------------------------------------------------
+# Synthesis and layout
+# ---------------------------------------------------------------------------
+# Synthesis runs at the ASAP7 slow corner (SS, 0.63 V, 100 C) with the RVT
+# cells, and the fakeram libraries give the macros their timing. FLOW_HOME is
+# the flow folder of the OpenROAD flow scripts, which holds the platform.
+SYN            := build/syn
+SYN_SDC        := syn/tmg.sdc
+ASAP7_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS   = $(addprefix $(ASAP7_LIB_DIR)/,\
+                    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/,\
+                    fakeram_256x128.lib \
+                    fakeram7_64x256.lib \
+                    fakeregfile_128x64.lib)
+
+# Every unit list is a build of its own, as for lint before the top exists.
+SYN_UNIT_BUILDS := $(foreach list,$(UNIT_LISTS),$(foreach top,$(call unit_tops,$(list)),$(top):$(list)))
+SYN_UNIT_TOPS   := $(foreach build,$(SYN_UNIT_BUILDS),$(firstword $(subst :, ,$(build))))
+SYN_BUILDS      := $(TOP_BUILD) $(SYN_UNIT_BUILDS)
+syn_list_of      = $(lastword $(subst :, ,$(filter $(1):%,$(SYN_BUILDS))))
+
+.PHONY: synth synth-units pnr syn-libraries
+
+synth: synth-$(firstword $(subst :, ,$(TOP_BUILD)))
+
+synth-units: $(addprefix synth-,$(SYN_UNIT_TOPS))
+
+syn-libraries:
+	@for library in $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS); do \
+	  test -f $$library || { echo "error: no Liberty file $$library (FLOW_HOME not set?)" >&2; exit 1; }; \
+	done
+
+# Each build writes TOP.v, TOP.area.rpt, TOP.timing.rpt, TOP.estimate.rpt,
+# TOP.summary.txt and synth.log into build/syn/TOP/.
+synth-%: syn-libraries FORCE
+	@test -n "$(call syn_list_of,$*)" -a -f "$(call syn_list_of,$*)" || \
+	  { echo "error: no file list for $*" >&2; exit 1; }
+	@mkdir -p $(SYN)/$*
+	@$(call flatten,$(SYN)/$*/sources.f,$(call syn_list_of,$*) $(COMMON_LIST))
+	@echo "synthesis of $* into $(SYN)/$*"
+	@$(call SYNTH_CMD,$*,$(SYN)/$*/sources.f,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_SDC),$(SYN)/$*) \
+	  > $(SYN)/$*/synth.log 2>&1 || \
+	  { grep -i 'error\|negative\|missing' $(SYN)/$*/synth.log >&2; \
+	    cat $(SYN)/$*/$*.summary.txt 2>/dev/null; exit 1; }
+	@cat $(SYN)/$*/$*.summary.txt

@@ -37,8 +37,13 @@ def point(A, E, es_n0_db, codewords, list_size, rng, scale, float_metric):
     return 1.0 - fixed_ok.mean(), 1.0 - float_ok.mean()
 
 
-def crossing(snrs, rates, target):
-    """Es/N0 where the BLER curve crosses target, log-linear between points."""
+def crossing(snrs, rates, target, floor=0.0):
+    """Es/N0 where the BLER curve crosses target, log-linear between points.
+
+    A point without errors is taken at floor (half an error), so that it does
+    not pull the crossing to the next SNR.
+    """
+    rates = [max(rate, floor) for rate in rates]
     for i in range(len(snrs) - 1):
         high, low = rates[i], rates[i + 1]
         if high >= target > low:
@@ -55,8 +60,9 @@ def sweep(A, E, snrs, codewords, list_size=8, seed=1, scale=channel.LLR_SCALE,
     rows = [point(A, E, snr, codewords, list_size, rng, scale, float_metric) for snr in snrs]
     fixed = [row[0] for row in rows]
     reference = [row[1] for row in rows]
-    fixed_at = crossing(snrs, fixed, target)
-    float_at = crossing(snrs, reference, target)
+    floor = 0.5 / codewords
+    fixed_at = crossing(snrs, fixed, target, floor)
+    float_at = crossing(snrs, reference, target, floor)
     gap = None if fixed_at is None or float_at is None else fixed_at - float_at
     return {"snr": list(snrs), "fixed": fixed, "float": reference,
             "fixed_at": fixed_at, "float_at": float_at, "gap": gap}
