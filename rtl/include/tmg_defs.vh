@@ -318,9 +318,9 @@ localparam integer RESULT_W         = 209;
 // ===========================================================================
 // Code tables (code construction to engines)
 // ===========================================================================
-localparam integer TBL_FROZEN       = 0;     // 16-bit row of the frozen mask
-localparam integer TBL_INFO         = 1;     // one info-table entry
-localparam integer TBL_CONST        = 2;     // leading-ones constant
+localparam [1:0]   TBL_FROZEN       = 2'd0;   // 16-bit row of the frozen mask
+localparam [1:0]   TBL_INFO         = 2'd1;   // one info-table entry
+localparam [1:0]   TBL_CONST        = 2'd2;   // leading-ones constant
 localparam integer TBL_SEL_W        = 2;
 localparam integer TBL_ADDR_W       = 8;
 localparam integer TBL_DATA_W       = 33;
@@ -339,6 +339,7 @@ localparam integer RAM_REG_LIMIT_BITS = 4096;
 localparam [1:0]   CRC_POLY_24C       = 2'd0;
 localparam [1:0]   CRC_POLY_11        = 2'd1;
 localparam [1:0]   CRC_POLY_6         = 2'd2;
+localparam [23:0]  CRC24C_POLY        = 24'hB2B117;
 
 // ===========================================================================
 // Sorter

@@ -1,0 +1,242 @@
+# ---------------------------------------------------------------------------
+# codecon_env.py : driver, monitor and references for code construction
+# ---------------------------------------------------------------------------
+
+import functools
+from dataclasses import dataclass, field
+
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
+from py3gpp.nrCRCEncode import nrCRCEncode
+
+from tmg_model import codecon as model
+
+CLOCK_NS = 2
+JOB_DCI = 1
+JOB_PBCH = 2
+TBL_FROZEN = 0
+TBL_INFO = 1
+TBL_CONST = 2
+PARITY_BITS = 24
+BUILD_LIMIT = 240
+
+
+@dataclass
+class Request:
+    job_type: int
+    log2n: int
+    k: int
+    e: int
+    target: int = 0
+
+    @property
+    def n(self):
+        return 1 << self.log2n
+
+    def __str__(self):
+        kind = {JOB_DCI: "DCI", JOB_PBCH: "PBCH"}.get(self.job_type, str(self.job_type))
+        return f"{kind} N={self.n} K={self.k} E={self.e} target={self.target}"
+
+
+@dataclass
+class Build:
+    request: Request
+    accepted: int
+    done: int = -1
+    frozen: dict = field(default_factory=dict)
+    info: dict = field(default_factory=dict)
+    constant: list = field(default_factory=list)
+
+    @property
+    def cycles(self):
+        return self.done - self.accepted
+
+
+# ---------------------------------------------------------------------------
+# Clock, reset and watchdog
+# ---------------------------------------------------------------------------
+class Bench:
+    """Drives requests and records every table write, one cycle at a time.
+
+    Inputs change only at falling edges and outputs are read in the
+    read-only phase after them, so a handshake seen here happens at the next
+    rising edge.
+    """
+
+    def __init__(self, dut, watchdog_cycles):
+        self.dut = dut
+        self.cycle = 0
+        self.watchdog_cycles = watchdog_cycles
+        self.queue = []
+        self.current = None
+        self.builds = []
+        self.open_build = None
+        self.reset_cycles = 0
+        self.cycles_in_reset = 0
+
+    async def start(self):
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
+        self.idle_inputs()
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, 4)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def idle_inputs(self):
+        self.dut.cc_req_valid.value = 0
+        self.dut.cc_req_target.value = 0
+        self.dut.cc_req_type.value = 0
+        self.dut.cc_req_log2n.value = 0
+        self.dut.cc_req_k.value = 0
+        self.dut.cc_req_e.value = 0
+
+    def drive(self, request):
+        self.dut.cc_req_valid.value = 1
+        self.dut.cc_req_target.value = request.target
+        self.dut.cc_req_type.value = request.job_type
+        self.dut.cc_req_log2n.value = request.log2n
+        self.dut.cc_req_k.value = request.k
+        self.dut.cc_req_e.value = request.e
+
+    async def step(self):
+        """One cycle: drive at the falling edge, then sample."""
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        assert self.cycle <= self.watchdog_cycles, f"cycle watchdog at {self.cycle} cycles"
+        if self.reset_cycles:
+            self.reset_cycles -= 1
+            self.dut.rst_n.value = 0 if self.reset_cycles else 1
+        if self.current is None and self.queue and self.queue[0][0] <= self.cycle:
+            self.current = self.queue.pop(0)[1]
+        if self.current is not None:
+            self.drive(self.current)
+        else:
+            self.dut.cc_req_valid.value = 0
+        await ReadOnly()
+        self.sample()
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.rst_n.value) == 0:
+            # outputs are registers, so they clear from the second reset cycle
+            assert int(dut.cc_req_ready.value) == 0, "request accepted while in reset"
+            if self.cycles_in_reset:
+                assert int(dut.tbl_valid.value) == 0, "table write while in reset"
+                assert int(dut.cc_done_pulse.value) == 0, "done while in reset"
+            self.cycles_in_reset += 1
+            return
+        self.cycles_in_reset = 0
+        if int(dut.tbl_valid.value):
+            assert self.open_build is not None, "table write outside a build"
+            select = int(dut.tbl_sel.value)
+            address = int(dut.tbl_addr.value)
+            data = int(dut.tbl_data.value)
+            assert int(dut.tbl_target.value) == self.open_build.request.target
+            if select == TBL_FROZEN:
+                assert address not in self.open_build.frozen, f"frozen row {address} written twice"
+                self.open_build.frozen[address] = data
+            elif select == TBL_INFO:
+                assert address not in self.open_build.info, f"info entry {address} written twice"
+                self.open_build.info[address] = data
+            elif select == TBL_CONST:
+                assert address == 0
+                self.open_build.constant.append(data)
+            else:
+                raise AssertionError(f"table select {select}")
+        if int(dut.cc_done_pulse.value):
+            assert self.open_build is not None, "done without a build"
+            self.open_build.done = self.cycle
+            self.builds.append(self.open_build)
+            self.open_build = None
+        if self.current is not None and int(dut.cc_req_ready.value):
+            assert self.open_build is None, "request accepted during a build"
+            self.open_build = Build(self.current, self.cycle)
+            self.current = None
+
+    def request(self, request, at_cycle=0):
+        self.queue.append((at_cycle, request))
+
+    async def run_until_idle(self):
+        while self.queue or self.current is not None or self.open_build is not None:
+            await self.step()
+        await self.step()
+
+    def assert_reset(self, cycles):
+        """Holds rst_n low for the given number of cycles from the next one."""
+        self.reset_cycles = cycles + 1
+        self.open_build = None
+
+
+# ---------------------------------------------------------------------------
+# References
+# ---------------------------------------------------------------------------
+@functools.lru_cache(maxsize=None)
+def py3gpp_columns(payload_bits):
+    """CRC24C parity of each payload bit alone, bit t = p_t."""
+    columns = []
+    for bit in range(payload_bits):
+        unit = np.zeros(payload_bits, dtype=np.int64)
+        unit[bit] = 1
+        parity = np.asarray(nrCRCEncode(unit, "24C")).ravel()[payload_bits:]
+        columns.append(sum(int(value) << t for t, value in enumerate(parity)))
+    return columns
+
+
+@functools.lru_cache(maxsize=None)
+def py3gpp_leading_ones(payload_bits):
+    block = np.concatenate([np.ones(PARITY_BITS, dtype=np.int64),
+                            np.zeros(payload_bits, dtype=np.int64)])
+    parity = np.asarray(nrCRCEncode(block, "24C")).ravel()[block.size:]
+    return sum(int(value) << t for t, value in enumerate(parity))
+
+
+def rate_matching_mode(request):
+    if request.e >= request.n:
+        return "repetition"
+    if 16 * request.k <= 7 * request.e:
+        return "puncturing"
+    return "shortening"
+
+
+def check_build(build):
+    """Compares one build with the model and, where it has the step, py3gpp."""
+    request = build.request
+    label = str(request)
+    tables = model.build_tables(request.job_type, request.log2n, request.k, request.e)
+
+    # Model
+    expected_rows = tables.frozen_rows()
+    assert sorted(build.frozen) == list(range(len(expected_rows))), f"{label}: frozen rows"
+    for row, value in enumerate(expected_rows):
+        assert build.frozen[row] == value, (
+            f"{label}: frozen row {row} is {build.frozen[row]:04x}, model {value:04x}")
+    expected_info = tables.info_words()
+    assert sorted(build.info) == list(range(request.k)), f"{label}: info addresses"
+    for index, value in enumerate(expected_info):
+        assert build.info[index] == value, (
+            f"{label}: info entry {index} is {build.info[index]:09x}, model {value:09x}")
+    assert build.constant == [tables.constant], f"{label}: constant {build.constant}"
+
+    # py3gpp: interleaver, CRC columns, leading ones and, without rate-matching
+    # freezing, the information set
+    payload_bits = request.k - PARITY_BITS
+    pattern = polar_precode_interleave(request.k)
+    columns = py3gpp_columns(payload_bits)
+    for index in range(request.k):
+        word = build.info[index]
+        is_crc = (word >> 32) & 1
+        bit = (word >> 24) & 0xFF
+        column = word & 0xFFFFFF
+        source = payload_bits + bit if is_crc else bit
+        assert source == pattern[index], f"{label}: entry {index} carries c_{source}"
+        assert column == (0 if is_crc else columns[bit]), f"{label}: column of entry {index}"
+    leading = py3gpp_leading_ones(payload_bits) if request.job_type == JOB_DCI else 0
+    assert build.constant[0] == leading, f"{label}: constant against py3gpp"
+    info_positions = [16 * row + b for row in sorted(build.frozen) for b in range(16)
+                      if not (build.frozen[row] >> b) & 1]
+    assert len(info_positions) == request.k, f"{label}: {len(info_positions)} info positions"
+    if rate_matching_mode(request) == "repetition":
+        _, reference = generate_5g_ranking(request.k, request.n)
+        assert info_positions == sorted(int(v) for v in reference), f"{label}: info set"
