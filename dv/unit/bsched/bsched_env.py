@@ -1,0 +1,624 @@
+# ---------------------------------------------------------------------------
+# bsched_env.py : models around the scheduler and the expected results
+# ---------------------------------------------------------------------------
+"""Cycle-stepped models of the command processor, rate recovery, code
+construction and the SCL engine around tmg_bsched.
+
+Every input changes at a falling edge and every output is read in the
+read-only phase after it, so a handshake seen in cycle c happens at the
+rising edge that ends cycle c. The expected result of each job follows the
+scheduler's rules as the specification states them, from the outcomes the
+models chose, and never from the scheduler's own state.
+"""
+
+import random
+from dataclasses import dataclass, field
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+CLOCK_NS = 2
+RING_HP = 0
+RING_NP = 1
+ROB_DEPTH = {RING_HP: 16, RING_NP: 4}
+JOB_DCI = 1
+JOB_PBCH = 2
+ST_OK = 0x00
+ST_NOT_FOUND = 0x01
+ST_ERR_RD_SLVERR = 0x22
+ST_ERR_RD_DECERR = 0x23
+ST_ERR_ECC = 0x30
+ST_ABORTED = 0x40
+ENG_NONE = 0
+ENG_SCL = 2
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+PASS_LIMIT = 8
+COMMIT_SLACK = 3
+
+# Job bus fields (tmg_defs.vh J_*)
+J_FIELDS = {
+    "ring": (0, 1), "rob": (1, 4), "type": (5, 4), "log2n": (9, 4), "k": (13, 11),
+    "e": (24, 14), "list": (38, 2), "bp_en": (40, 1), "bp_iter": (41, 6), "bp_scale": (47, 5),
+    "term": (52, 2), "rnti_cnt": (54, 3), "rnti": (57, 64), "occ_start": (121, 1),
+    "occ_cnt": (122, 6), "link": (128, 1), "cce": (129, 8), "agg": (137, 5),
+    "in_addr": (142, 40), "link_addr": (182, 40), "out_addr": (222, 40), "index": (262, 10),
+}
+
+# Result bus fields (tmg_defs.vh Q_*)
+Q_FIELDS = {
+    "ring": (0, 1), "rob": (1, 4), "status": (5, 8), "found": (13, 1), "follower": (14, 1),
+    "rnti_idx": (15, 2), "rnti": (17, 16), "engine": (33, 2), "bp_iters": (35, 6),
+    "bp_class": (41, 3), "retried": (44, 1), "metric": (45, 10), "leader": (55, 10),
+    "payload": (65, 144),
+}
+
+
+def pack(fields, layout):
+    word = 0
+    for name, value in fields.items():
+        lsb, width = layout[name]
+        assert 0 <= value < (1 << width), f"{name} = {value} does not fit {width} bits"
+        word |= value << lsb
+    return word
+
+
+def unpack(word, layout):
+    return {name: (word >> lsb) & ((1 << width) - 1) for name, (lsb, width) in layout.items()}
+
+
+# ---------------------------------------------------------------------------
+# Jobs
+# ---------------------------------------------------------------------------
+@dataclass
+class Pass:
+    """What the models do with one trip of a job through rate recovery."""
+
+    rr: str = "ok"            # ok, slverr, decerr, zero
+    scl: str = "ok"           # ok, notfound, ecc
+    rr_cycles: int = 20
+    scl_cycles: int = 40
+    rnti_idx: int = 0
+    metric: int = 0
+    payload: int = 0
+
+
+@dataclass
+class Job:
+    number: int
+    ring: int
+    job_type: int
+    log2n: int
+    k: int
+    e: int
+    list_log2: int
+    rntis: list
+    link: int
+    passes: list
+    rob: int = -1
+    accepted: int = -1
+    slot: int = -1
+    dispatches: list = field(default_factory=list)
+    queued_since: int = -1
+    committed: bool = False
+    engine_final: bool = False
+    natural: dict = None
+    natural_cycle: int = -1
+    abort_cycle: int = -1
+    result: dict = None
+    pass_index: int = 0
+    rr_done_cycle: int = -1
+    passes_sure: int = 0
+    passes_maybe: int = 0
+
+    @property
+    def in_addr(self):
+        return 0x10_0000_0000 + self.number * 0x1000
+
+    @property
+    def link_addr(self):
+        return 0x20_0000_0000 + self.number * 0x1000 if self.link else 0
+
+    @property
+    def current(self):
+        return self.passes[min(self.pass_index, len(self.passes) - 1)]
+
+    def word(self):
+        rnti = 0
+        for index, value in enumerate(self.rntis):
+            rnti |= value << (16 * index)
+        return pack({
+            "ring": self.ring, "rob": self.rob, "type": self.job_type, "log2n": self.log2n,
+            "k": self.k, "e": self.e, "list": self.list_log2, "bp_en": 0, "rnti_cnt": len(self.rntis),
+            "rnti": rnti, "link": self.link, "in_addr": self.in_addr, "link_addr": self.link_addr,
+            "index": self.number % 1024,
+        }, J_FIELDS)
+
+    def ended_naturally(self, outcome, cycle):
+        if self.natural is None:
+            self.natural = outcome
+            self.natural_cycle = cycle
+
+    def expected(self):
+        aborted = self.abort_cycle >= 0 and (self.natural is None or self.natural_cycle > self.abort_cycle)
+        retried = 1 if self.pass_index > 0 else 0
+        if aborted:
+            return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "rnti": 0,
+                    "engine": ENG_SCL if self.engine_final else ENG_NONE, "retried": retried,
+                    "metric": 0, "payload": 0}
+        outcome = dict(self.natural)
+        outcome["retried"] = retried
+        return outcome
+
+
+def random_pass(rng, job_type, rnti_count, weights=None):
+    weights = weights or {"ok": 60, "notfound": 15, "ecc": 8, "slverr": 5, "decerr": 4, "zero": 8}
+    kind = rng.choices(list(weights), list(weights.values()))[0]
+    step = Pass(rr_cycles=rng.choice([3, 10, 40, 120, 260]), scl_cycles=rng.choice([2, 15, 60, 300]))
+    if kind in ("slverr", "decerr", "zero"):
+        step.rr = kind
+    else:
+        step.scl = kind
+    step.rnti_idx = rng.randrange(rnti_count) if job_type == JOB_DCI else 0
+    step.metric = rng.randrange(1024)
+    step.payload = rng.getrandbits(144)
+    return step
+
+
+def make_job(rng, number, ring, weights=None):
+    job_type = JOB_DCI if ring == RING_HP else JOB_PBCH
+    log2n = rng.randint(6, 9)
+    k = 56 if job_type == JOB_PBCH else rng.randint(36, min(164, 1 << log2n))
+    rntis = [rng.getrandbits(16) for _ in range(rng.randint(1, 4))]
+    passes = [random_pass(rng, job_type, len(rntis), weights),
+              random_pass(rng, job_type, len(rntis), weights)]
+    return Job(number=number, ring=ring, job_type=job_type, log2n=log2n, k=k,
+               e=1 + number % 8000, list_log2=rng.randint(0, 3), rntis=rntis,
+               link=rng.randint(0, 1) if ring == RING_HP else 0, passes=passes)
+
+
+# ---------------------------------------------------------------------------
+# Bench
+# ---------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut, seed, watchdog_cycles, res_ready_rate=0.8, job_rate=0.7,
+                 rr_ready_rate=0.7, cc_ready_rate=0.6, next_free_rate=0.9, rr_depth=1,
+                 cc_latencies=(2, 8, 30, 120, 200)):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.watchdog_cycles = watchdog_cycles
+        self.res_ready_rate = res_ready_rate
+        self.job_rate = job_rate
+        self.rr_ready_rate = rr_ready_rate
+        self.cc_ready_rate = cc_ready_rate
+        self.next_free_rate = next_free_rate
+        self.rr_depth = rr_depth
+        self.cc_latencies = cc_latencies
+        self.pending = {RING_HP: [], RING_NP: []}
+        self.offered_job = None
+        self.reset_state()
+        self.abort_start = {RING_HP: -1, RING_NP: -1}
+        self.completed = []
+        self.slot_uses = [0] * 8
+        self.dispatch_order = {RING_HP: [], RING_NP: []}
+        self.commits = []
+        self.retries = 0
+        self.abort_pulses = 0
+        self.most_passes = 0
+        self.reset_job = None
+        self.reset_job_delay = -1
+        self.reset_end = -1
+        self.in_reset = False
+        self.reset_cycles_left = 0
+        self.jobs = {}
+
+    def reset_state(self):
+        """Model state that a reset clears."""
+        self.rob_free = {ring: list(range(depth)) for ring, depth in ROB_DEPTH.items()}
+        self.outstanding = {}
+        self.slot_job = {}
+        self.rr_active = []
+        self.rr_done_offer = None
+        self.cc_open = None
+        self.cc_done_at = -1
+        self.cc_valid_since = -1
+        self.tables_for = None
+        self.next_free_low = 0
+        self.engine_job = None
+        self.engine_result_at = -1
+        self.engine_result = None
+        self.engine_aborted = False
+        self.abort = {RING_HP: False, RING_NP: False}
+        if getattr(self, "offered_job", None) is not None:
+            self.rob_free[self.offered_job.ring].remove(self.offered_job.rob)
+
+    # ---------------------------------------------------------------- set-up
+    async def start(self):
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.job_valid.value = 0
+        dut.job_data.value = 0
+        dut.res_ready.value = 0
+        dut.abort_hp.value = 0
+        dut.abort_np.value = 0
+        dut.rr_start_ready.value = 0
+        dut.rr_done_valid.value = 0
+        dut.rr_done_slot.value = 0
+        dut.rr_done_err.value = 0
+        dut.rr_done_all_zero.value = 0
+        dut.cc_req_ready.value = 0
+        dut.cc_done_pulse.value = 0
+        dut.scl_next_free.value = 1
+        dut.scl_job_ready.value = 0
+        self.drive_scl_result(None)
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def add(self, job):
+        self.pending[job.ring].append(job)
+        self.jobs[job.in_addr] = job
+
+    def drive_scl_result(self, result):
+        dut = self.dut
+        dut.scl_res_valid.value = 1 if result else 0
+        result = result or {"status": 0, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
+        dut.scl_res_status.value = result["status"]
+        dut.scl_res_found.value = result["found"]
+        dut.scl_res_rnti_idx.value = result["rnti_idx"]
+        dut.scl_res_metric.value = result["metric"]
+        dut.scl_res_payload.value = result["payload"]
+
+    def set_abort(self, ring, level):
+        if level and not self.abort[ring]:
+            self.abort_start[ring] = self.cycle + 1
+            for job in self.outstanding.values():
+                if job.ring == ring and job.abort_cycle < 0:
+                    job.abort_cycle = self.cycle + 1
+        self.abort[ring] = level
+
+    def reset(self, cycles):
+        self.reset_cycles_left = cycles
+
+    # ---------------------------------------------------------------- drive
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        if self.reset_cycles_left:
+            self.reset_cycles_left -= 1
+            dut.rst_n.value = 0
+            if not self.in_reset:
+                self.in_reset = True
+                self.reset_state()
+                self.cycles_in_reset = 0
+        elif self.in_reset:
+            dut.rst_n.value = 1
+            self.in_reset = False
+            self.reset_end = self.cycle
+            self.reset_job = self.offered_job
+
+        # Command processor: one job on the bus, held until taken
+        if self.offered_job is None:
+            rings = [ring for ring in (RING_HP, RING_NP)
+                     if self.pending[ring] and self.rob_free[ring]
+                     and (not self.abort[ring] or rng.random() < 0.05)]
+            if rings and rng.random() < self.job_rate:
+                ring = rng.choice(rings)
+                job = self.pending[ring].pop(0)
+                job.rob = self.rob_free[ring].pop(rng.randrange(len(self.rob_free[ring])))
+                self.offered_job = job
+        dut.job_valid.value = 1 if self.offered_job else 0
+        dut.job_data.value = self.offered_job.word() if self.offered_job else 0
+        dut.res_ready.value = 1 if rng.random() < self.res_ready_rate else 0
+        dut.abort_hp.value = int(self.abort[RING_HP])
+        dut.abort_np.value = int(self.abort[RING_NP])
+
+        # Rate recovery
+        dut.rr_start_ready.value = int(len(self.rr_active) < self.rr_depth
+                                       and rng.random() < self.rr_ready_rate)
+        if self.rr_done_offer is None and self.rr_active:
+            slot, job, due = self.rr_active[0]
+            if self.cycle >= due:
+                self.rr_done_offer = self.rr_active.pop(0)
+        if self.rr_done_offer:
+            slot, job, _ = self.rr_done_offer
+            kind = job.current.rr
+            dut.rr_done_valid.value = 1
+            dut.rr_done_slot.value = slot
+            dut.rr_done_err.value = {"slverr": RESP_SLVERR, "decerr": RESP_DECERR}.get(kind, RESP_OKAY)
+            dut.rr_done_all_zero.value = int(kind == "zero")
+        else:
+            dut.rr_done_valid.value = 0
+
+        # Code construction
+        dut.cc_req_ready.value = int(self.cc_open is None and rng.random() < self.cc_ready_rate)
+        pulse = self.cc_open is not None and self.cycle == self.cc_done_at
+        dut.cc_done_pulse.value = int(pulse)
+
+        # SCL engine
+        if self.next_free_low:
+            self.next_free_low -= 1
+        elif rng.random() > self.next_free_rate:
+            self.next_free_low = rng.randint(1, 12)
+        dut.scl_next_free.value = int(self.next_free_low == 0)
+        idle = self.engine_job is None
+        dut.scl_job_ready.value = int(idle and rng.random() < 0.5)
+        if self.engine_job is not None and self.engine_result is None and self.cycle >= self.engine_result_at:
+            self.engine_result = self.engine_outcome()
+        self.drive_scl_result(self.engine_result)
+
+    def engine_outcome(self):
+        job = self.engine_job
+        if self.engine_aborted:
+            return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
+        step = job.current
+        if step.scl == "ok":
+            return {"status": ST_OK, "found": 1, "rnti_idx": step.rnti_idx,
+                    "metric": step.metric, "payload": step.payload}
+        if step.scl == "ecc":
+            return {"status": ST_ERR_ECC, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
+        return {"status": ST_NOT_FOUND, "found": 0, "rnti_idx": 0, "metric": step.metric,
+                "payload": 0}
+
+    # ---------------------------------------------------------------- sample
+    def sample(self):
+        dut = self.dut
+        value = lambda name: int(getattr(dut, name).value)
+        if value("rst_n") == 0:
+            for ready in ("job_ready", "rr_done_ready", "scl_res_ready"):
+                assert value(ready) == 0, f"{ready} high in reset"
+            if self.cycles_in_reset:
+                for valid in ("res_valid", "rr_start_valid", "cc_req_valid", "scl_job_valid",
+                              "scl_abort_pulse"):
+                    assert value(valid) == 0, f"{valid} high in reset"
+            self.cycles_in_reset += 1
+            return
+        cycle = self.cycle
+
+        # Job intake
+        if self.offered_job and value("job_ready"):
+            job = self.offered_job
+            job.accepted = cycle
+            if job is self.reset_job:
+                self.reset_job_delay = cycle - self.reset_end
+            if self.abort[job.ring]:
+                job.abort_cycle = cycle
+            key = (job.ring, job.rob)
+            assert key not in self.outstanding
+            self.outstanding[key] = job
+            self.offered_job = None
+
+        # Rate recovery start
+        if value("rr_start_valid") and value("rr_start_ready"):
+            slot = value("rr_start_slot")
+            job = self.job_by_addr(value("rr_start_in_addr"))
+            assert slot not in [entry[0] for entry in self.rr_active], f"slot {slot} fetched twice"
+            assert value("rr_start_e") == job.e and value("rr_start_k") == job.k
+            assert value("rr_start_log2n") == job.log2n
+            assert value("rr_start_link") == job.link
+            if job.link:
+                assert value("rr_start_link_addr") == job.link_addr
+            if job.dispatches:
+                assert job.slot == slot, "a retry moved to another slot"
+            else:
+                self.dispatch_order[job.ring].append(job.number)
+                self.slot_uses[slot] += 1
+            job.slot = slot
+            job.dispatches.append(cycle)
+            job.committed = False
+            job.queued_since = cycle
+            job.passes_sure = 0
+            job.passes_maybe = 0
+            self.slot_job[slot] = job
+            self.rr_active.append((slot, job, cycle + job.current.rr_cycles))
+
+        # Rate recovery done
+        if self.rr_done_offer and value("rr_done_ready"):
+            slot, job, _ = self.rr_done_offer
+            kind = job.current.rr
+            job.rr_done_cycle = cycle
+            if kind in ("slverr", "decerr"):
+                status = ST_ERR_RD_SLVERR if kind == "slverr" else ST_ERR_RD_DECERR
+                job.ended_naturally(self.plain(status), cycle)
+            elif kind == "zero":
+                job.ended_naturally(self.plain(ST_NOT_FOUND), cycle)
+            self.rr_done_offer = None
+
+        # Code construction
+        if value("cc_req_valid"):
+            if self.cc_valid_since < 0:
+                self.cc_valid_since = cycle
+            if value("cc_req_ready"):
+                job = self.job_by_e(value("cc_req_e"))
+                assert value("cc_req_target") == 0, "tables for an engine other than SCL"
+                assert value("cc_req_type") == job.job_type
+                assert value("cc_req_log2n") == job.log2n and value("cc_req_k") == job.k
+                self.commit(job, self.cc_valid_since - 1)
+                self.cc_open = job
+                self.cc_done_at = cycle + self.rng.choice(self.cc_latencies)
+                self.tables_for = None
+                self.cc_valid_since = -1
+        if value("cc_done_pulse"):
+            self.tables_for = self.cc_open
+            self.cc_open = None
+
+        # SCL job
+        if value("scl_job_valid") and value("scl_job_ready"):
+            slot = value("scl_job_slot")
+            job = self.slot_job[slot]
+            assert self.tables_for is job, f"job {job.number} started on tables of another job"
+            assert job.natural is None, f"job {job.number} started after it ended"
+            assert (job.rr_done_cycle >= job.dispatches[-1]), "started before its slot was full"
+            assert value("scl_job_k") == job.k and value("scl_job_log2n") == job.log2n
+            assert value("scl_job_type") == job.job_type
+            assert value("scl_job_list_log2") == job.list_log2
+            assert value("scl_job_rnti_cnt") == len(job.rntis)
+            rnti = value("scl_job_rnti")
+            for index, expected in enumerate(job.rntis):
+                assert (rnti >> (16 * index)) & 0xFFFF == expected
+            self.tables_for = None
+            self.engine_job = job
+            self.engine_aborted = False
+            self.engine_result = None
+            self.engine_result_at = cycle + job.current.scl_cycles
+            self.next_free_low = self.rng.randint(0, 3)
+
+        if value("scl_abort_pulse"):
+            self.abort_pulses += 1
+            assert self.engine_job is not None and self.abort[self.engine_job.ring]
+            if self.engine_result is None:
+                self.engine_aborted = True
+                self.engine_result_at = min(self.engine_result_at, cycle + self.rng.randint(1, 4))
+
+        # SCL result
+        if self.engine_result is not None and value("scl_res_ready"):
+            job = self.engine_job
+            result = self.engine_result
+            abort_seen = self.abort[job.ring] or job.abort_cycle >= 0
+            if result["status"] == ST_ERR_ECC and job.pass_index == 0 and not abort_seen:
+                job.pass_index = 1
+                self.retries += 1
+            elif result["status"] == ST_ERR_ECC and job.pass_index == 0:
+                job.engine_final = True
+                outcome = self.plain(ST_ABORTED)
+                outcome["engine"] = ENG_SCL
+                job.ended_naturally(outcome, cycle)
+            else:
+                job.engine_final = True
+                status = ST_ERR_ECC if result["status"] == ST_ERR_ECC else result["status"]
+                found = status == ST_OK
+                dci = found and job.job_type == JOB_DCI
+                job.ended_naturally({
+                    "status": status, "found": int(found),
+                    "rnti_idx": result["rnti_idx"] if dci else 0,
+                    "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
+                    "engine": ENG_SCL, "metric": result["metric"] if found else 0,
+                    "payload": result["payload"] if found else 0}, cycle)
+            self.engine_job = None
+            self.engine_result = None
+
+        # Results
+        if value("res_valid") and value("res_ready"):
+            self.take_result(unpack(value("res_data"), Q_FIELDS), cycle)
+
+    def plain(self, status):
+        return {"status": status, "found": 0, "rnti_idx": 0, "rnti": 0, "engine": ENG_NONE,
+                "metric": 0, "payload": 0}
+
+    def job_by_addr(self, address):
+        assert address in self.jobs, f"rate recovery started for unknown buffer {address:#x}"
+        return self.jobs[address]
+
+    def job_by_e(self, e):
+        for job in self.outstanding.values():
+            if job.e == e:
+                return job
+        raise AssertionError(f"tables requested for unknown job (E = {e})")
+
+    # ---------------------------------------------------------------- checks
+    def commit(self, job, decided):
+        """Queue order and priority at commit.
+
+        A job that entered its queue within COMMIT_SLACK cycles of the decision
+        may or may not have been seen by it, so each normal job keeps two pass
+        counts since it entered its queue: the high-priority commits that
+        surely passed it at the head, which must never exceed 8, and those that
+        may have, below 8 of which it must not jump a waiting high-priority job.
+        """
+        assert not job.committed, f"job {job.number} committed twice in one pass"
+        job.committed = True
+        self.commits.append((job.ring, job.number, decided))
+
+        def waiting(ring, slack):
+            return sorted((other for other in self.outstanding.values()
+                           if other.ring == ring and other is not job and not other.committed
+                           and other.dispatches and other.natural is None and other.abort_cycle < 0
+                           and other.queued_since <= decided - slack),
+                          key=lambda other: other.accepted)
+
+        normal_sure, normal_maybe = waiting(RING_NP, COMMIT_SLACK), waiting(RING_NP, 0)
+        high_sure = waiting(RING_HP, COMMIT_SLACK)
+        same_ring = normal_sure if job.ring == RING_NP else high_sure
+        older = [other for other in same_ring if other.accepted < job.accepted]
+        assert not older, f"job {job.number} committed before the older job {older[0].number}"
+
+        if job.ring == RING_HP:
+            oldest_sure = normal_sure[0].accepted if normal_sure else None
+            for other in normal_maybe:
+                if oldest_sure is None or other.accepted <= oldest_sure:
+                    other.passes_maybe += 1
+            if normal_sure and normal_maybe[0] is normal_sure[0]:
+                head = normal_sure[0]
+                head.passes_sure += 1
+                self.most_passes = max(self.most_passes, head.passes_sure)
+                assert head.passes_sure <= PASS_LIMIT, (
+                    f"normal job {head.number} passed by {head.passes_sure} high-priority commits")
+        elif high_sure and job.passes_maybe < PASS_LIMIT:
+            raise AssertionError(f"normal job {job.number} committed ahead of high-priority "
+                                 f"job {high_sure[0].number} after {job.passes_maybe} passes")
+
+    def take_result(self, result, cycle):
+        key = (result["ring"], result["rob"])
+        assert key in self.outstanding, f"result for {key} without a job"
+        job = self.outstanding.pop(key)
+        expected = job.expected()
+        assert job.natural is not None or job.abort_cycle >= 0, f"job {job.number} result out of nothing"
+        for name, value in expected.items():
+            assert result[name] == value, (
+                f"job {job.number} ring {job.ring}: {name} is {result[name]:#x}, expected {value:#x} "
+                f"(result {result}, natural {job.natural} at {job.natural_cycle}, abort {job.abort_cycle})")
+        for name in ("follower", "bp_iters", "bp_class", "leader"):
+            assert result[name] == 0, f"{name} is {result[name]}"
+        job.result = result
+        self.rob_free[job.ring].append(job.rob)
+        self.completed.append(job)
+
+    def check_dispatch_order(self):
+        for ring, numbers in self.dispatch_order.items():
+            accepted = sorted(numbers, key=lambda number: number)
+            assert numbers == accepted, f"ring {ring} dispatched out of order: {numbers[:20]}"
+
+    # ---------------------------------------------------------------- run
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        assert self.cycle <= self.watchdog_cycles, f"cycle watchdog at {self.cycle} cycles"
+        self.drive()
+        await ReadOnly()
+        self.sample()
+
+    def busy(self):
+        return (any(self.pending.values()) or self.offered_job is not None
+                or bool(self.outstanding) or self.reset_cycles_left > 0)
+
+    async def run(self, hook=None):
+        while self.busy():
+            if hook:
+                hook(self)
+            await self.step()
+        for _ in range(20):
+            await self.step()
+        assert not self.outstanding
+
+
+# ---------------------------------------------------------------------------
+# Job sets
+# ---------------------------------------------------------------------------
+def add_jobs(bench, rng, count, hp_share=0.6, weights=None, first=0):
+    jobs = []
+    for number in range(first, first + count):
+        ring = RING_HP if rng.random() < hp_share else RING_NP
+        job = make_job(rng, number, ring, weights)
+        bench.add(job)
+        jobs.append(job)
+    return jobs
+
+
+def statuses(jobs):
+    counts = {}
+    for job in jobs:
+        counts[job.result["status"]] = counts.get(job.result["status"], 0) + 1
+    return counts

@@ -1,0 +1,176 @@
+# ---------------------------------------------------------------------------
+# test_bsched.py : scheduler against models of its neighbours
+# ---------------------------------------------------------------------------
+
+import random
+
+import cocotb
+
+from bsched_env import (RING_HP, RING_NP, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK, Bench,
+                        add_jobs, make_job, statuses)
+
+
+@cocotb.test()
+async def test_clean_flow(dut):
+    """Every job decodes; slots are reused and each ring dispatches in order."""
+    bench = Bench(dut, seed=1, watchdog_cycles=60000)
+    await bench.start()
+    rng = random.Random(1)
+    jobs = add_jobs(bench, rng, 120, weights={"ok": 80, "notfound": 20})
+    await bench.run()
+    assert len(bench.completed) == 120
+    bench.check_dispatch_order()
+    assert all(uses >= 5 for uses in bench.slot_uses), f"slot uses {bench.slot_uses}"
+    assert statuses(jobs).keys() <= {ST_OK, ST_NOT_FOUND}
+    assert all(job.result["engine"] == 2 for job in jobs)
+    dut._log.info("slot uses %s", bench.slot_uses)
+
+
+@cocotb.test()
+async def test_priority_bound(dut):
+    """A flood of high-priority jobs passes a waiting normal job at most 8 times."""
+    bench = Bench(dut, seed=2, watchdog_cycles=120000, rr_ready_rate=1.0, rr_depth=2,
+                  cc_ready_rate=1.0, job_rate=1.0, res_ready_rate=1.0)
+    await bench.start()
+    rng = random.Random(2)
+    weights = {"ok": 100}
+    jobs = []
+    for number in range(200):
+        ring = RING_NP if number % 10 == 3 else RING_HP
+        job = make_job(rng, number, ring, weights)
+        for step in job.passes:
+            step.rr_cycles = 2
+            step.scl_cycles = 30
+        bench.add(job)
+        jobs.append(job)
+    await bench.run()
+    assert len(bench.completed) == 200
+    bench.check_dispatch_order()
+    normal = [number for ring, number, _ in bench.commits if ring == RING_NP]
+    assert len(normal) == 20
+    assert bench.most_passes == 8, f"most passes {bench.most_passes}, the bound was not reached"
+    dut._log.info("most passes %d", bench.most_passes)
+
+
+@cocotb.test()
+async def test_read_errors_and_all_zero(dut):
+    """Read errors and all-zero slots end jobs without an engine, also after a table request."""
+    bench = Bench(dut, seed=3, watchdog_cycles=80000)
+    await bench.start()
+    rng = random.Random(3)
+    jobs = add_jobs(bench, rng, 150, weights={"ok": 30, "slverr": 25, "decerr": 20, "zero": 25})
+    for job in jobs:
+        for step in job.passes:
+            step.rr_cycles = rng.choice([150, 260, 400])
+    await bench.run()
+    counts = statuses(jobs)
+    for status in (0x22, 0x23, ST_NOT_FOUND, ST_OK):
+        assert counts.get(status, 0) >= 10, f"status {status:#x} seen {counts.get(status, 0)} times"
+    cancelled = [job for job in jobs if job.committed and job.result["engine"] == 0]
+    assert len(cancelled) >= 10, f"{len(cancelled)} jobs ended after their tables were requested"
+    dut._log.info("statuses %s, %d cancelled commits", counts, len(cancelled))
+
+
+@cocotb.test()
+async def test_read_error_during_build(dut):
+    """A read error that arrives while its tables are still being built."""
+    bench = Bench(dut, seed=8, watchdog_cycles=80000, cc_ready_rate=1.0, cc_latencies=(150, 300),
+                  job_rate=0.003)
+    await bench.start()
+    rng = random.Random(8)
+    jobs = add_jobs(bench, rng, 60, weights={"ok": 40, "slverr": 30, "zero": 30})
+    for job in jobs:
+        for step in job.passes:
+            step.rr_cycles = rng.choice([40, 70, 100])
+            step.scl_cycles = 20
+    await bench.run()
+    early = [job for job in jobs if job.committed and job.result["engine"] == 0]
+    assert len(early) >= 10, f"{len(early)} jobs ended while their tables were built"
+    dut._log.info("%d jobs ended while their tables were built", len(early))
+
+
+@cocotb.test()
+async def test_ecc_retry(dut):
+    """One retry after a store error, then ERR_ECC with RETRIED on the second."""
+    bench = Bench(dut, seed=4, watchdog_cycles=80000)
+    await bench.start()
+    rng = random.Random(4)
+    jobs = []
+    for number in range(80):
+        ring = RING_HP if number % 3 else RING_NP
+        job = make_job(rng, number, ring, {"ok": 1})
+        kind = number % 4
+        job.passes[0].scl = "ecc"
+        job.passes[1].scl = ("ok", "ecc", "notfound", "ok")[kind]
+        job.passes[1].rr = ("ok", "ok", "ok", "slverr")[kind]
+        bench.add(job)
+        jobs.append(job)
+    await bench.run()
+    assert bench.retries == 80
+    for job in jobs:
+        assert job.result["retried"] == 1
+        assert len(job.dispatches) == 2
+    counts = statuses(jobs)
+    assert counts.get(ST_ERR_ECC) == 20 and counts.get(0x22) == 20
+    dut._log.info("statuses %s", counts)
+
+
+@cocotb.test()
+async def test_abort_with_result_waiting(dut):
+    """Abort while the engine holds a finished result that the full output cannot take."""
+    bench = Bench(dut, seed=9, watchdog_cycles=60000)
+    await bench.start()
+    rng = random.Random(9)
+    raced = 0
+    for trial in range(6):
+        first = 100 * trial
+        jobs = [make_job(rng, first + index, RING_HP, {"ok": 1}) for index in range(6)]
+        for job in jobs:
+            bench.add(job)
+        bench.res_ready_rate = 0.0
+        # a result still offered after a step found the output full
+        while bench.engine_result is None:
+            await bench.step()
+        waiting = bench.engine_job
+        for _ in range(rng.randint(1, 5)):
+            await bench.step()
+        bench.set_abort(RING_HP, True)
+        for _ in range(rng.randint(2, 30)):
+            await bench.step()
+        bench.res_ready_rate = 1.0
+        while any(job.ring == RING_HP for job in bench.outstanding.values()):
+            await bench.step()
+        bench.set_abort(RING_HP, False)
+        await bench.run()
+        assert waiting.result["status"] == ST_ABORTED and waiting.result["found"] == 0
+        assert waiting.result["engine"] == 2
+        raced += 1
+    assert raced == 6
+
+
+@cocotb.test()
+async def test_reset_under_traffic(dut):
+    """Reset in mid-traffic with a job held on the bus, taken in the first cycle after it."""
+    bench = Bench(dut, seed=7, watchdog_cycles=150000)
+    await bench.start()
+    rng = random.Random(7)
+    first = add_jobs(bench, rng, 200)
+    for trial in range(3):
+        for _ in range(rng.randint(300, 900)):
+            await bench.step()
+        accepted = [job for job in first if job.accepted > bench.reset_end and job.result is None]
+        bench.job_rate = 1.0
+        while bench.offered_job is None:
+            await bench.step()
+        bench.reset(rng.randint(1, 4))
+        while bench.reset_cycles_left or bench.in_reset:
+            await bench.step()
+        await bench.step()
+        bench.job_rate = 0.7
+        assert bench.reset_job is not None and bench.reset_job_delay == 0, (
+            f"trial {trial}: the held job was not taken in the first cycle after reset")
+        dut._log.info("trial %d: reset dropped %d accepted jobs", trial, len(accepted))
+    second = add_jobs(bench, rng, 60, first=1000)
+    await bench.run()
+    assert all(job.result is not None for job in second)
+    assert all(job.result is not None for job in first if job.accepted > bench.reset_end)
