@@ -199,7 +199,7 @@ module tmg_bsched (
 
   function automatic [SLOTS-1:0] oldest;
     input [SLOTS-1:0] members;
-    input [SLOTS*SLOTS-1:0] older_flat;
+    input [SLOTS*SLOTS-1:0] age_flat;
     integer row;
     integer column;
     reg blocked;
@@ -207,7 +207,7 @@ module tmg_bsched (
       for (column = 0; column < SLOTS; column = column + 1) begin
         blocked = 1'b0;
         for (row = 0; row < SLOTS; row = row + 1) begin
-          if ((row != column) && members[row] && older_flat[row*SLOTS+column]) begin
+          if ((row != column) && members[row] && age_flat[row*SLOTS+column]) begin
             blocked = 1'b1;
           end
         end

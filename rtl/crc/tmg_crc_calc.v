@@ -47,7 +47,7 @@ module tmg_crc_calc #(
   // Shift functions
   // ===========================================================================
   // Feeds data[0] first, then data[1] and so on, for the given number of bits
-  function [23:0] crc_shift;
+  function automatic [23:0] crc_shift;
     input [23:0] state;
     input [DATA_W-1:0] data;
     input integer bits;

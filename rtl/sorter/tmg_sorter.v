@@ -101,21 +101,23 @@ module tmg_sorter #(
   reg     [OUTPUTS*METRIC_W-1:0] selected_metric;
   reg     [ OUTPUTS*INDEX_W-1:0] selected_index;
   reg     [         OUTPUTS-1:0] selected_mask;
-  integer                        lane;
+  integer                        rank_lane;
   integer                        other;
+  integer                        allow_slot;
+  integer                        lane;
   integer                        slot;
 
   // Rank of a lane is the number of lanes that precede it
   always @(*) begin
     rank = {(LANES * RANK_W) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
+    for (rank_lane = 0; rank_lane < LANES; rank_lane = rank_lane + 1) begin
       for (other = 0; other < LANES; other = other + 1) begin
-        if (other < lane) begin
-          rank[lane*RANK_W+:RANK_W] = rank[lane*RANK_W+:RANK_W] +
-              {{(RANK_W - 1) {1'b0}}, precede_reg[pair_index(other, lane)]};
-        end else if (other > lane) begin
-          rank[lane*RANK_W+:RANK_W] = rank[lane*RANK_W+:RANK_W] +
-              {{(RANK_W - 1) {1'b0}}, !precede_reg[pair_index(lane, other)]};
+        if (other < rank_lane) begin
+          rank[rank_lane*RANK_W+:RANK_W] = rank[rank_lane*RANK_W+:RANK_W] +
+              {{(RANK_W - 1) {1'b0}}, precede_reg[pair_index(other, rank_lane)]};
+        end else if (other > rank_lane) begin
+          rank[rank_lane*RANK_W+:RANK_W] = rank[rank_lane*RANK_W+:RANK_W] +
+              {{(RANK_W - 1) {1'b0}}, !precede_reg[pair_index(rank_lane, other)]};
         end
       end
     end
@@ -123,8 +125,8 @@ module tmg_sorter #(
 
   // Outputs below the list size
   always @(*) begin
-    for (slot = 0; slot < OUTPUTS; slot = slot + 1) begin
-      list_allows[slot] = (slot < (1 << list_log2_reg));
+    for (allow_slot = 0; allow_slot < OUTPUTS; allow_slot = allow_slot + 1) begin
+      list_allows[allow_slot] = (allow_slot < (1 << list_log2_reg));
     end
   end
 
