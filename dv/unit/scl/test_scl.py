@@ -1,0 +1,302 @@
+# ---------------------------------------------------------------------------
+# test_scl.py : SCL engine against the bit-exact model
+# ---------------------------------------------------------------------------
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from scl_env import (ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, SclBench, check_job, coverage, dci_job, kill_job,
+                     pbch_job, random_dci_job)
+from unit_harness import Watchdog
+
+# Cycle limits: one job at N = 512 and L = 8 takes about 1,000 cycles after its
+# tables and rows are in, so each test gets a generous bound per job.
+CYCLES_PER_JOB = 4000
+LATENCY_TARGET = 1200
+
+
+async def run_jobs(dut, bench, jobs):
+    """Runs jobs one after the other and returns the number that mismatched."""
+    failures = 0
+    for job in jobs:
+        await bench.run(job)
+        if check_job(job, dut._log):
+            failures += 1
+    dut._log.info("coverage %s", coverage(jobs))
+    return failures
+
+
+async def run_overlapped(dut, bench, jobs):
+    """Writes each job's tables while the one before it decodes."""
+    failures = 0
+    pending = None
+    for job in jobs:
+        await bench.write_tables(job.tables)
+        if pending is not None:
+            await pending
+            if check_job(jobs[jobs.index(job) - 1], dut._log):
+                failures += 1
+        await bench.offer(job)
+        pending = cocotb.start_soon(bench.result(job))
+    await pending
+    if check_job(jobs[-1], dut._log):
+        failures += 1
+    return failures
+
+
+# ---------------------------------------------------------------------------
+# List size 1: DCI and PBCH, noise-free and noisy, N = 32 to 512
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(kind=["dci", "pbch"], noisy=[False, True])
+async def test_list1(dut, kind, noisy):
+    rng = np.random.default_rng(11 + 2 * int(noisy) + (kind == "pbch"))
+    bench = SclBench(dut, rng)
+    await bench.start()
+    jobs = []
+    for number in range(12 if kind == "dci" else 6):
+        snr = None
+        if noisy:
+            # PBCH repeats its 512 bits in 864, so it needs far more noise
+            snr = float(rng.uniform(-14.0, -11.0)) if kind == "pbch" else float(rng.uniform(-3.0, 1.0))
+        if kind == "pbch":
+            jobs.append(pbch_job(rng, 1, snr_db=snr, name=f"pbch{number}"))
+        else:
+            jobs.append(random_dci_job(rng, 1, snr_db=snr, name=f"dci{number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    if noisy:
+        counts = coverage(jobs)
+        assert counts["not_found"] and counts["found"] and counts["kill"], counts
+
+
+@cocotb.test()
+async def test_list1_sizes(dut):
+    """Every N from 32 to 512, including a root leaf at N = 32."""
+    rng = np.random.default_rng(12)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    shapes = [(30, 32), (32, 32), (31, 32), (25, 32), (36, 64), (50, 100), (40, 128),
+              (80, 200), (100, 256), (164, 432), (164, 864), (36, 864)]
+    jobs = [dci_job(rng, K=k, E=e, list_size=1, name=f"K{k}E{e}") for k, e in shapes]
+    jobs += [dci_job(rng, K=k, E=e, list_size=1, snr_db=-1.0, name=f"K{k}E{e}noisy")
+             for k, e in shapes]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert [job.log2n for job in jobs[:5]] == [5, 5, 5, 5, 6]
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+# ---------------------------------------------------------------------------
+# List sizes 2, 4 and 8
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(list_size=[2, 4, 8], noisy=[False, True])
+async def test_list(dut, list_size, noisy):
+    rng = np.random.default_rng(20 + list_size + int(noisy))
+    bench = SclBench(dut, rng)
+    await bench.start()
+    jobs = []
+    for number in range(10):
+        snr = float(rng.uniform(-4.0, 0.0)) if noisy else None
+        if number % 5 == 4:
+            jobs.append(pbch_job(rng, list_size, snr_db=snr, name=f"pbch{number}"))
+        else:
+            jobs.append(random_dci_job(rng, list_size, snr_db=snr, name=f"dci{number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    counts = coverage(jobs)
+    assert counts["kill"] and counts["sort"], counts
+    if noisy and list_size > 2:
+        assert counts["not_found"], counts
+
+
+@cocotb.test()
+async def test_overlap(dut):
+    """Tables written during the previous decode, list sizes mixed."""
+    rng = np.random.default_rng(30)
+    bench = SclBench(dut, rng, store_stall=0.5, result_stall=0.5)
+    await bench.start()
+    jobs = []
+    for number in range(12):
+        list_size = int(rng.choice([1, 2, 4, 8]))
+        snr = float(rng.uniform(-3.0, 1.0)) if number % 2 else None
+        if number % 4 == 3:
+            jobs.append(pbch_job(rng, list_size, snr_db=snr, name=f"pbch{number}"))
+        else:
+            jobs.append(random_dci_job(rng, list_size, snr_db=snr, name=f"dci{number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_overlapped(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+# ---------------------------------------------------------------------------
+# Every path killed at the first CRC bit
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(list_size=[1, 2, 4, 8])
+async def test_kill_first_crc(dut, list_size):
+    rng = np.random.default_rng(40 + list_size)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    job = kill_job(list_size)
+    assert job.expected.early_stop and not job.expected.found
+    watchdog = Watchdog(dut, CYCLES_PER_JOB)
+    await bench.run(job)
+    watchdog.stop()
+    errors = check_job(job, dut._log)
+    assert not errors, errors
+    assert job.events[-1][0] == "kill" and job.events[-1][1] == ()
+
+
+# ---------------------------------------------------------------------------
+# Store errors and abort
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_ecc(dut):
+    rng = np.random.default_rng(50)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 8)
+    failures = 0
+    for number in range(3):
+        job = random_dci_job(rng, 4, name=f"ecc{number}")
+        rows = 1 << (job.log2n - 4)
+        bench.uncorrectable = {(job.slot, int(rng.integers(0, rows)))}
+        result = await bench.run(job)
+        assert result["status"] == ST_ERR_ECC, result
+        assert result["found"] == 0 and result["payload"] == 0 and result["metric"] == 0
+        bench.uncorrectable = set()
+        # the same job again, now with a corrected row, decodes normally
+        bench.corrected = {(job.slot, int(rng.integers(0, rows)))}
+        job.events = []
+        await bench.run(job)
+        bench.corrected = set()
+        if check_job(job, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+@cocotb.test()
+async def test_abort(dut):
+    rng = np.random.default_rng(60)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 12)
+    failures = 0
+    for delay in [0, 1, 3, 10, 40, 150, 400, 700, 900]:
+        job = random_dci_job(rng, 8, K=164, E=864, name=f"abort{delay}")
+        await bench.write_tables(job.tables)
+        await bench.offer(job)
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.abort_pulse.value = 1
+        await FallingEdge(dut.clk)
+        dut.abort_pulse.value = 0
+        result = await bench.result(job)
+        # A job that already finished keeps its result
+        if result["status"] != ST_ABORTED:
+            assert delay >= 400, result
+            if check_job(job, dut._log):
+                failures += 1
+        else:
+            assert result["found"] == 0 and result["payload"] == 0 and result["metric"] == 0
+        follow = random_dci_job(rng, 2, name=f"after{delay}")
+        await bench.run(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+@cocotb.test()
+async def test_recheck_mismatch(dut):
+    """A decided payload bit upset after the list ends fails the final
+    recheck, which reports not found and pulses the internal error."""
+    rng = np.random.default_rng(65)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 4)
+    for list_size in (1, 8):
+        job = random_dci_job(rng, list_size, name=f"upset L={list_size}")
+        assert job.expected.found
+        tables = job.tables
+        entry = int(np.flatnonzero(~tables.is_crc & (tables.index == 0))[0])
+        errors_before = bench.internal_errors
+        await bench.write_tables(job.tables)
+        await bench.offer(job)
+        while True:
+            await FallingEdge(dut.clk)
+            if str(dut.u_final.state_reg.value) == "010":
+                break
+        bits = int(dut.u_final.bits_reg.value)
+        dut.u_final.bits_reg.value = bits ^ (1 << entry)
+        result = await bench.result(job)
+        assert result["status"] == ST_NOT_FOUND and result["found"] == 0, result
+        assert result["payload"] == 0 and result["metric"] == 0, result
+        assert bench.internal_errors == errors_before + 1
+        follow = random_dci_job(rng, list_size, name=f"after upset L={list_size}")
+        await bench.run(follow)
+        assert not check_job(follow, dut._log)
+        assert bench.internal_errors == errors_before + 1
+    watchdog.stop()
+
+
+@cocotb.test()
+async def test_reset(dut):
+    """Reset in mid-job, ports quiet in reset, and a table write and job in
+    the first cycle after it."""
+    rng = np.random.default_rng(67)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 16)
+    failures = 0
+    for delay in [5, 60, 150, 300, 500, 800, 1100]:
+        job = random_dci_job(rng, 8, K=164, E=int(rng.integers(300, 900)), name=f"cut{delay}")
+        task = cocotb.start_soon(bench.run(job))
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        task.cancel()
+        quiet = await bench.reset_now()
+        assert quiet, "a port offered or accepted a transfer in reset"
+        follow = random_dci_job(rng, int(rng.choice([1, 8])), name=f"after cut{delay}")
+        await bench.write_tables(follow.tables, at_once=True)
+        await bench.offer(follow)
+        await bench.result(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+# ---------------------------------------------------------------------------
+# Latency for N = 512, K = 164, L = 8
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_latency(dut):
+    rng = np.random.default_rng(70)
+    bench = SclBench(dut, rng, store_stall=0.0, result_stall=0.0)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 6)
+    worst = 0
+    for number in range(4):
+        snr = None if number < 2 else 1.0
+        job = dci_job(rng, K=164, E=864, list_size=8, snr_db=snr, name=f"latency{number}")
+        assert job.log2n == 9
+        await bench.run(job)
+        assert not check_job(job, dut._log)
+        cycles = bench.result_cycle - bench.last_row_cycle
+        dut._log.info("latency %s: %d cycles from the last store row to the result, %d from "
+                      "the job offer", job.name, cycles, bench.result_cycle - bench.accept_cycle)
+        worst = max(worst, cycles)
+    watchdog.stop()
+    dut._log.info("SCL latency N=512 K=164 L=8: %d cycles (target %d)", worst, LATENCY_TARGET)
+    assert worst <= LATENCY_TARGET
