@@ -1,0 +1,295 @@
+// ---------------------------------------------------------------------------
+// cmd_order.sv : completion-order proof harness of the command processor
+// ---------------------------------------------------------------------------
+module cmd_order #(
+    parameter int DEPTH     = 2,
+    parameter int RING_SIZE = 4,
+    parameter int CQ_SIZE   = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  9:0] hp_pi,
+    input logic [  9:0] np_pi,
+    input logic [  9:0] cq_ci,
+    input logic         hp_enable,
+    input logic         np_enable,
+    input logic         hp_abort_pulse,
+    input logic         np_abort_pulse,
+    input logic [  1:0] desc_rd_req_ready,
+    input logic [  1:0] desc_rd_rsp_valid,
+    input logic [255:0] desc_rd_rsp_data,
+    input logic [  3:0] desc_rd_rsp_err,
+    input logic         rec_wr_req_ready,
+    input logic         rec_wr_dat_ready,
+    input logic         rec_wr_rsp_valid,
+    input logic [  1:0] rec_wr_rsp_err,
+    input logic         job_ready,
+    input logic         res_valid,
+    input logic [208:0] res_data
+);
+
+  logic [  1:0] desc_rd_req_valid;
+  logic [ 79:0] desc_rd_req_addr;
+  logic [ 27:0] desc_rd_req_bytes;
+  logic [  1:0] desc_rd_rsp_ready;
+  logic [  1:0] desc_rd_rsp_last;
+  logic         rec_wr_req_valid;
+  logic [ 39:0] rec_wr_req_addr;
+  logic [  4:0] rec_wr_req_beats;
+  logic         rec_wr_dat_valid;
+  logic [127:0] rec_wr_dat_data;
+  logic [ 15:0] rec_wr_dat_strb;
+  logic         rec_wr_dat_last;
+  logic         job_valid;
+  logic [271:0] job_data;
+  logic         res_ready;
+
+  tmg_cmd #(
+      .HP_ROB_DEPTH(DEPTH),
+      .NP_ROB_DEPTH(DEPTH)
+  ) u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hp_base          (40'd0),
+      .np_base          (40'h1000),
+      .cq_base          (40'h2000),
+      .hp_size          (11'(RING_SIZE)),
+      .np_size          (11'(RING_SIZE)),
+      .cq_size          (11'(CQ_SIZE)),
+      .hp_pi            (hp_pi),
+      .np_pi            (np_pi),
+      .cq_ci            (cq_ci),
+      .hp_enable        (hp_enable),
+      .np_enable        (np_enable),
+      .hp_abort_pulse   (hp_abort_pulse),
+      .np_abort_pulse   (np_abort_pulse),
+      .hp_setup_pulse   (1'b0),
+      .np_setup_pulse   (1'b0),
+      .cq_setup_pulse   (1'b0),
+      .hp_ci            (),
+      .np_ci            (),
+      .cq_pi            (),
+      .hp_busy          (),
+      .np_busy          (),
+      .hp_drained       (),
+      .np_drained       (),
+      .hp_aborting      (),
+      .np_aborting      (),
+      .halted           (),
+      .fatal            (),
+      .cq_full          (),
+      .event_pulse      (),
+      .desc_rd_req_valid(desc_rd_req_valid),
+      .desc_rd_req_ready(desc_rd_req_ready),
+      .desc_rd_req_addr (desc_rd_req_addr),
+      .desc_rd_req_bytes(desc_rd_req_bytes),
+      .desc_rd_rsp_valid(desc_rd_rsp_valid),
+      .desc_rd_rsp_ready(desc_rd_rsp_ready),
+      .desc_rd_rsp_data (desc_rd_rsp_data),
+      .desc_rd_rsp_last (desc_rd_rsp_last),
+      .desc_rd_rsp_err  (desc_rd_rsp_err),
+      .rec_wr_req_valid (rec_wr_req_valid),
+      .rec_wr_req_ready (rec_wr_req_ready),
+      .rec_wr_req_addr  (rec_wr_req_addr),
+      .rec_wr_req_beats (rec_wr_req_beats),
+      .rec_wr_dat_valid (rec_wr_dat_valid),
+      .rec_wr_dat_ready (rec_wr_dat_ready),
+      .rec_wr_dat_data  (rec_wr_dat_data),
+      .rec_wr_dat_strb  (rec_wr_dat_strb),
+      .rec_wr_dat_last  (rec_wr_dat_last),
+      .rec_wr_rsp_valid (rec_wr_rsp_valid),
+      .rec_wr_rsp_err   (rec_wr_rsp_err),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_data         (job_data),
+      .res_valid        (res_valid),
+      .res_ready        (res_ready),
+      .res_data         (res_data),
+      .abort_hp         (),
+      .abort_np         ()
+  );
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  logic first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+
+  always @* begin
+    if (first)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // ===========================================================================
+  // Register side
+  // ===========================================================================
+  always @* begin
+    assume (hp_pi < 10'(RING_SIZE));
+    assume (np_pi < 10'(RING_SIZE));
+    assume (cq_ci < 10'(CQ_SIZE));
+  end
+
+  // ===========================================================================
+  // Descriptor reads
+  // ===========================================================================
+  // Each accepted request returns four beats in order, the error code only
+  // with the last, and a beat stays offered until it is taken.
+  logic [  1:0][4:0] reads_open;
+  logic [  1:0][1:0] beat;
+  logic [  1:0]      rsp_valid_last;
+  logic [  1:0]      rsp_ready_last;
+  logic [255:0]      rsp_data_last;
+  logic [  3:0]      rsp_err_last;
+
+  always @* begin
+    for (int ring = 0; ring < 2; ring++) begin
+      desc_rd_rsp_last[ring] = (beat[ring] == 2'd3);
+      if (desc_rd_rsp_valid[ring]) assume (reads_open[ring] != 5'd0);
+      if (!desc_rd_rsp_last[ring]) assume (desc_rd_rsp_err[ring*2+:2] == 2'd0);
+      if (!first && rsp_valid_last[ring] && !rsp_ready_last[ring]) begin
+        assume (desc_rd_rsp_valid[ring]);
+        assume (desc_rd_rsp_data[ring*128+:128] == rsp_data_last[ring*128+:128]);
+        assume (desc_rd_rsp_err[ring*2+:2] == rsp_err_last[ring*2+:2]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_valid_last <= desc_rd_rsp_valid;
+    rsp_ready_last <= desc_rd_rsp_ready;
+    rsp_data_last  <= desc_rd_rsp_data;
+    rsp_err_last   <= desc_rd_rsp_err;
+    for (int ring = 0; ring < 2; ring++) begin
+      if (!rst_n) begin
+        reads_open[ring] <= 5'd0;
+        beat[ring]       <= 2'd0;
+      end else begin
+        reads_open[ring] <= reads_open[ring] + 5'(desc_rd_req_valid[ring] && desc_rd_req_ready[ring])
+            - 5'(desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]);
+        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring]) begin
+          beat[ring] <= beat[ring] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record writes
+  // ===========================================================================
+  logic [1:0] writes_done;
+
+  always @* begin
+    if (rec_wr_rsp_valid) assume (writes_done != 2'd0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_done <= 2'd0;
+    end else begin
+      writes_done <= writes_done + 2'(rec_wr_dat_valid && rec_wr_dat_ready && rec_wr_dat_last)
+          - 2'(rec_wr_rsp_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Scheduler
+  // ===========================================================================
+  // A result only for a job that was given and not yet answered
+  logic [1:0][15:0] given;
+  logic             res_ring;
+  logic [3:0]       res_entry;
+
+  assign res_ring  = res_data[0];
+  assign res_entry = res_data[4:1];
+
+  always @* begin
+    if (res_valid) assume (given[res_ring][res_entry]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      given <= '0;
+    end else begin
+      if (res_valid && res_ready) given[res_ring][res_entry] <= 1'b0;
+      if (job_valid && job_ready) given[job_data[0]][job_data[4:1]] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Completion order
+  // ===========================================================================
+  // Records are seen at the port: the ring and sequence number come from the
+  // body's first beat, and a record counts once its phase write is answered.
+  logic              body_open;
+  logic              phase_due;
+  logic              phase_open;
+  logic [ 1:0]       beats_left;
+  logic [63:0]       body_low;
+  logic [ 1:0][15:0] accepted;
+  logic [ 1:0][15:0] records;
+  logic              phase_rsp_ok;
+  logic              record_ring;
+  logic [15:0]       record_seq;
+
+  assign phase_rsp_ok = rec_wr_rsp_valid && phase_open && !rec_wr_rsp_err[1];
+  assign record_ring  = body_low[1];
+  assign record_seq   = body_low[47:32];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      body_open  <= 1'b0;
+      phase_due  <= 1'b0;
+      phase_open <= 1'b0;
+      beats_left <= 2'd0;
+      accepted   <= '0;
+      records    <= '0;
+    end else begin
+      if (rec_wr_req_valid && rec_wr_req_ready) begin
+        beats_left <= rec_wr_req_beats[1:0];
+        body_open  <= (rec_wr_req_beats == 5'd2);
+        phase_open <= (rec_wr_req_beats == 5'd1);
+        if (rec_wr_req_beats == 5'd1) phase_due <= 1'b0;
+      end else if (rec_wr_dat_valid && rec_wr_dat_ready) begin
+        beats_left <= beats_left - 2'd1;
+      end
+      if (rec_wr_rsp_valid) begin
+        body_open  <= 1'b0;
+        phase_open <= 1'b0;
+        if (body_open && !rec_wr_rsp_err[1]) phase_due <= 1'b1;
+      end
+      if (phase_rsp_ok) records[record_ring] <= records[record_ring] + 16'd1;
+      for (int ring = 0; ring < 2; ring++) begin
+        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]) begin
+          accepted[ring] <= accepted[ring] + 16'd1;
+        end
+      end
+    end
+    if (rec_wr_dat_valid && rec_wr_dat_ready && body_open && beats_left == 2'd2) begin
+      body_low <= rec_wr_dat_data[63:0];
+    end
+  end
+
+  // Each ring's records carry consecutive sequence numbers from 0, one per
+  // accepted descriptor, and the phase write follows the body's response.
+  always @(posedge clk) begin
+    if (rst_n && !first) begin
+      if (phase_rsp_ok) begin
+        assert (record_seq == records[record_ring] && records[record_ring] != accepted[record_ring]);
+      end
+      if (rec_wr_req_valid && rec_wr_req_beats == 5'd1) begin
+        assert (phase_due && !body_open);
+      end
+    end
+  end
+
+  // Reachability: a second record of each ring
+  always @(posedge clk) begin
+    if (rst_n && !first) begin
+      cover (phase_rsp_ok && record_ring == 1'b0 && records[0] == 16'd1);
+      cover (phase_rsp_ok && record_ring == 1'b1 && records[1] == 16'd1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,416 @@
+# ---------------------------------------------------------------------------
+# test_regs.py : register file tests
+# ---------------------------------------------------------------------------
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.apb import ApbHost, Apb4Bus
+
+from front_env import Apb, Watchdog, cycles, read, reset, start_clock
+from front_spec import (
+    CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ID_VALUE, REGISTERS, RING_REGS, addr,
+)
+
+SEED = 11
+
+# Inputs that the register file shows in its read-only registers
+STATE_INPUTS = ("hp_busy", "np_busy", "hp_drained", "np_drained", "halted", "fatal", "cq_full",
+                "hp_aborting", "np_aborting")
+COUNT_INPUTS = {"ECC_CORR": "ecc_corr_count", "ECC_UNCORR": "ecc_uncorr_count",
+                "ECC_FIRST": "ecc_first", "INTERNAL_ERR": "internal_err_count"}
+INDEX_INPUTS = {"HP_CI": "hp_ci", "NP_CI": "np_ci", "CQ_PI": "cq_pi"}
+MAPPED = {value[0] for value in REGISTERS.values()}
+
+
+def quiet_inputs(dut):
+    for name in STATE_INPUTS:
+        getattr(dut, name).value = 0
+    for name in list(COUNT_INPUTS.values()) + list(INDEX_INPUTS.values()):
+        getattr(dut, name).value = 0
+    dut.event_pulse.value = 0
+
+
+async def start(dut, budget):
+    await start_clock(dut)
+    quiet_inputs(dut)
+    watchdog = Watchdog(dut, budget)
+    apb = Apb(dut)
+    await reset(dut)
+    return apb, watchdog
+
+
+class RegisterModel:
+    """Expected contents of the read-write registers."""
+
+    def __init__(self):
+        self.values = {name: value[2] for name, value in REGISTERS.items() if value[1] == "RW"}
+
+    def write(self, name, data, strb=0xF):
+        mask = REGISTERS[name][3]
+        byte_mask = sum(0xFF << (8 * lane) for lane in range(4) if (strb >> lane) & 1)
+        old = self.values[name]
+        self.values[name] = ((old & ~byte_mask) | (data & byte_mask)) & mask
+
+
+# ---------------------------------------------------------------------------
+# Reset
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_reset_values(dut):
+    """PREADY and irq stay low in reset; every register reads its reset value
+    through the cocotbext-apb master."""
+    await start_clock(dut)
+    quiet_inputs(dut)
+    watchdog = Watchdog(dut, 2000)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+        assert read(dut.s_apb_pready) == 0, "PREADY high in reset"
+        assert read(dut.irq) == 0, "irq high in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    host = ApbHost(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk)
+    host.return_int = True
+    for name, (address, access, value, _) in REGISTERS.items():
+        got = await host.read(address)
+        assert got == value, f"{name} resets to {got:#x}, expected {value:#x}"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_access_first_cycle_after_reset(dut):
+    """A transfer whose setup phase is the first cycle after reset completes
+    with no wait state and the reset values, for a read and a write."""
+    await start_clock(dut)
+    quiet_inputs(dut)
+    watchdog = Watchdog(dut, 500)
+    apb = Apb(dut)
+    for write in (False, True):
+        dut.rst_n.value = 0
+        await cycles(dut, 3)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        if write:
+            _, error, waits = await apb.transfer(addr("WDOG_BP"), True, 0x12345, setup_now=True)
+            assert (error, waits) == (0, 0), f"write after reset: error {error}, waits {waits}"
+            assert await apb.read(addr("WDOG_BP")) == 0x12345
+        else:
+            value, error, waits = await apb.transfer(addr("BP_NOPROG"), False, setup_now=True)
+            assert (value, error, waits) == (4, 0, 0), f"read after reset gave {value, error, waits}"
+
+    # A transfer that is held in reset waits, then completes after it
+    dut.rst_n.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_paddr.value = addr("ID")
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert read(dut.s_apb_pready) == 0, "transfer accepted in reset"
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert read(dut.s_apb_pready) == 1
+    assert read(dut.s_apb_prdata) == ID_VALUE
+    await RisingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Access types
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_access_types(dut):
+    """RW registers keep their writable bits only, RO registers ignore writes
+    without an error and show their inputs, abort bits read 0."""
+    apb, watchdog = await start(dut, 20000)
+    rng = random.Random(SEED)
+    model = RegisterModel()
+
+    for _ in range(3):
+        for name, (address, access, _, mask) in REGISTERS.items():
+            if access != "RW" or name in ("CTRL",):
+                continue
+            data = rng.getrandbits(32)
+            if name.endswith("_SIZE"):
+                data = rng.randint(2, 1024)
+            elif name.endswith("_PI") or name == "CQ_CI":
+                size = model.values[name[:2] + "_SIZE"]
+                data = rng.randrange(size) if size else 0
+                if not size:
+                    continue
+            await apb.write(address, data)
+            model.write(name, data)
+        for name, value in model.values.items():
+            got = await apb.read(addr(name))
+            assert got == value, f"{name} reads {got:#x}, expected {value:#x}"
+
+    # Read-only registers
+    for name, signal in {**COUNT_INPUTS, **INDEX_INPUTS}.items():
+        value = rng.getrandbits(32 if name in COUNT_INPUTS else 10)
+        getattr(dut, signal).value = value
+        await apb.write(addr(name), rng.getrandbits(32))
+        got = await apb.read(addr(name))
+        assert got == value, f"{name} reads {got:#x}, expected input {value:#x}"
+    await apb.write(addr("ID"), 0)
+    assert await apb.read(addr("ID")) == ID_VALUE
+
+    # STATUS bits follow their inputs
+    for bit, name in enumerate(("hp_busy", "np_busy", "hp_drained", "np_drained", "halted",
+                                "fatal", "cq_full", "hp_aborting", "np_aborting")):
+        quiet_inputs(dut)
+        getattr(dut, name).value = 1
+        assert await apb.read(addr("STATUS")) == 1 << bit, f"STATUS bit of {name}"
+    quiet_inputs(dut)
+
+    # CTRL: enables are RW, abort bits W1S and read 0
+    await apb.write(addr("CTRL"), 0xFFFFFFFF & ~(CTRL_HP_ABORT | CTRL_NP_ABORT))
+    assert await apb.read(addr("CTRL")) == CTRL_HP_EN | CTRL_NP_EN
+    await apb.write(addr("CTRL"), 0)
+    assert await apb.read(addr("CTRL")) == 0
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_byte_strobes(dut):
+    """Each byte strobe writes its own byte; a write with no strobe changes
+    nothing and raises no error."""
+    apb, watchdog = await start(dut, 20000)
+    rng = random.Random(SEED + 1)
+    model = RegisterModel()
+    names = ["IRQ_ENABLE", "HP_BASE_LO", "HP_BASE_HI", "NP_BASE_LO", "CQ_BASE_LO", "BP_SHIFT",
+             "BP_STABLE", "BP_OSC", "BP_NOPROG", "WDOG_BP", "WDOG_SCL", "WDOG_UCI", "ECC_INJECT"]
+    for _ in range(60):
+        name = rng.choice(names)
+        data = rng.getrandbits(32)
+        strb = rng.getrandbits(4)
+        await apb.write(addr(name), data, strb)
+        model.write(name, data, strb)
+        got = await apb.read(addr(name))
+        assert got == model.values[name], (
+            f"{name} after strobe {strb:04b}: {got:#x}, expected {model.values[name]:#x}")
+
+    # Size and index writes with strobes are checked on the merged value
+    await apb.write(addr("HP_SIZE"), 0x0000_0300)
+    await apb.write(addr("HP_SIZE"), 0x0000_0010, strb=0x1)
+    assert await apb.read(addr("HP_SIZE")) == 0x310
+    await apb.write(addr("HP_SIZE"), 0x0000_0500, strb=0x2, error=True)
+    assert await apb.read(addr("HP_SIZE")) == 0x310
+    await apb.write(addr("HP_PI"), 0x0000_0200, strb=0x2)
+    await apb.write(addr("HP_PI"), 0x0000_0042, strb=0x1)
+    assert await apb.read(addr("HP_PI")) == 0x242
+    await apb.write(addr("HP_SIZE"), 0, strb=0)
+    assert await apb.read(addr("HP_PI")) == 0x242, "a write without strobes restarted the ring"
+    await apb.write(addr("CTRL"), CTRL_HP_EN, strb=0x2)
+    assert await apb.read(addr("CTRL")) == 0
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Errors
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_pslverr(dut):
+    """Every PSLVERR case of the interface, and the write it refuses."""
+    apb, watchdog = await start(dut, 40000)
+    rng = random.Random(SEED + 2)
+
+    # Unmapped addresses read 0, unaligned addresses fail
+    unmapped = [a for a in range(0, 0x1000, 4) if a not in MAPPED]
+    for address in rng.sample(unmapped, 40) + [0xFFC, 0x014, 0x034, 0x0B4]:
+        assert await apb.read(address, error=True) == 0
+        await apb.write(address, 0xFFFFFFFF, error=True)
+    for address in (0x001, 0x002, 0x003, 0x005, 0x02E, 0x0AF):
+        await apb.read(address, error=True)
+        await apb.write(address, 0xFFFFFFFF, error=True)
+    assert await apb.read(addr("CTRL")) == 0
+
+    # SIZE outside 2 to 1024
+    for ring in ("HP", "NP", "CQ"):
+        base_lo, base_hi, size, pi, _ = RING_REGS[ring]
+        for bad in (0, 1, 1025, 2047, 0x10000, 0xFFFFFFFF):
+            await apb.write(addr(size), bad, error=True)
+        for good in (2, 1024, 37):
+            await apb.write(addr(size), good)
+            assert await apb.read(addr(size)) == good
+
+        # PI (CQ_CI) not below SIZE
+        index = pi if ring != "CQ" else "CQ_CI"
+        await apb.write(addr(index), 37, error=True)
+        await apb.write(addr(index), 0x400, error=True)
+        await apb.write(addr(index), 36)
+        assert await apb.read(addr(index)) == 36
+
+    # Ring registers of an enabled ring
+    for ring, enable in (("HP", CTRL_HP_EN), ("NP", CTRL_NP_EN)):
+        base_lo, base_hi, size, pi, _ = RING_REGS[ring]
+        await apb.write(addr("CTRL"), enable)
+        for name in (base_lo, base_hi, size):
+            before = await apb.read(addr(name))
+            await apb.write(addr(name), 0x40 if name != size else 8, error=True)
+            assert await apb.read(addr(name)) == before
+        await apb.write(addr(pi), 3)
+        for name in ("CQ_BASE_LO", "CQ_BASE_HI", "CQ_SIZE"):
+            await apb.write(addr(name), 0x40 if name != "CQ_SIZE" else 8, error=True)
+        await apb.write(addr("CQ_CI"), 5)
+        await apb.write(addr("CTRL"), 0)
+        await apb.write(addr(size), 8)
+        assert await apb.read(addr(pi)) == 0, "SIZE write did not restart PI"
+
+    # Aborting rings and busy rings
+    for signal, names in (("hp_aborting", RING_REGS["HP"][:3] + RING_REGS["CQ"][:3]),
+                          ("np_aborting", RING_REGS["NP"][:3] + RING_REGS["CQ"][:3]),
+                          ("hp_busy", RING_REGS["CQ"][:3]), ("np_busy", RING_REGS["CQ"][:3])):
+        getattr(dut, signal).value = 1
+        for name in names:
+            await apb.write(addr(name), 0x40 if "SIZE" not in name else 8, error=True)
+        getattr(dut, signal).value = 0
+
+    # Setup writes of an idle ring are taken
+    for name in RING_REGS["CQ"][:3]:
+        await apb.write(addr(name), 0x40 if "SIZE" not in name else 8)
+    assert await apb.read(addr("CQ_CI")) == 0
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Interrupt
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_w1c_against_event(dut):
+    """A W1C write and a new event on the same bit in the same cycle leave
+    the bit set; other bits written with 1 clear."""
+    apb, watchdog = await start(dut, 5000)
+    for bit in range(8):
+        dut.event_pulse.value = 0xFF
+        await RisingEdge(dut.clk)
+        dut.event_pulse.value = 0
+        assert await apb.read(addr("IRQ_STATUS")) == 0xFF
+
+        # Setup phase, then the access phase with the event in the same cycle
+        await RisingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_paddr.value = addr("IRQ_STATUS")
+        dut.s_apb_pwdata.value = 0xFF
+        dut.s_apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        dut.event_pulse.value = 1 << bit
+        await FallingEdge(dut.clk)
+        assert read(dut.s_apb_pready) == 1 and read(dut.s_apb_pslverr) == 0
+        await RisingEdge(dut.clk)
+        dut.event_pulse.value = 0
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        got = await apb.read(addr("IRQ_STATUS"))
+        assert got == 1 << bit, f"event on bit {bit} with W1C: IRQ_STATUS {got:#04x}"
+        await apb.write(addr("IRQ_STATUS"), 1 << bit)
+        assert await apb.read(addr("IRQ_STATUS")) == 0
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_irq_level(dut):
+    """irq is the registered OR of the enabled pending causes."""
+    apb, watchdog = await start(dut, 5000)
+    rng = random.Random(SEED + 3)
+    await apb.write(addr("IRQ_ENABLE"), 0x0A)
+    for _ in range(40):
+        events = rng.getrandbits(8) & rng.getrandbits(8)
+        await RisingEdge(dut.clk)
+        dut.event_pulse.value = events
+        await RisingEdge(dut.clk)
+        dut.event_pulse.value = 0
+        await FallingEdge(dut.clk)
+        pending = await apb.read(addr("IRQ_STATUS"))
+        enable = await apb.read(addr("IRQ_ENABLE"))
+        await FallingEdge(dut.clk)
+        assert read(dut.irq) == int(bool(pending & enable)), (
+            f"irq {read(dut.irq)} with pending {pending:#x} and enable {enable:#x}")
+        if rng.random() < 0.5:
+            await apb.write(addr("IRQ_STATUS"), rng.getrandbits(8))
+        if rng.random() < 0.3:
+            await apb.write(addr("IRQ_ENABLE"), rng.getrandbits(8))
+
+    # The level follows one cycle after the pending bit
+    await apb.write(addr("IRQ_STATUS"), 0xFF)
+    await apb.write(addr("IRQ_ENABLE"), 0x01)
+    await cycles(dut, 2)
+    await FallingEdge(dut.clk)
+    assert read(dut.irq) == 0
+    await RisingEdge(dut.clk)
+    dut.event_pulse.value = 1
+    await RisingEdge(dut.clk)
+    dut.event_pulse.value = 0
+    await FallingEdge(dut.clk)
+    assert read(dut.irq) == 0, "irq rose in the same cycle as the pending bit"
+    await FallingEdge(dut.clk)
+    assert read(dut.irq) == 1, "irq did not rise one cycle after the pending bit"
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Ring control
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_ring_control(dut):
+    """Set-up pulses, abort pulses and enables as the command processor sees
+    them."""
+    apb, watchdog = await start(dut, 10000)
+    pulses = {"hp_setup_pulse": 0, "np_setup_pulse": 0, "cq_setup_pulse": 0,
+              "hp_abort_pulse": 0, "np_abort_pulse": 0}
+
+    async def count_pulses():
+        while True:
+            await FallingEdge(dut.clk)
+            for name in pulses:
+                pulses[name] += read(getattr(dut, name))
+
+    cocotb.start_soon(count_pulses())
+
+    await apb.write(addr("HP_SIZE"), 16)
+    await apb.write(addr("HP_PI"), 5)
+    await apb.write(addr("HP_BASE_LO"), 0x1234_5678)
+    assert await apb.read(addr("HP_BASE_LO")) == 0x1234_5640
+    assert await apb.read(addr("HP_PI")) == 0
+    await apb.write(addr("HP_BASE_HI"), 0xABCD)
+    assert await apb.read(addr("HP_BASE_HI")) == 0xCD
+    assert read(dut.hp_base) == 0xCD_1234_5640
+    await apb.write(addr("CQ_BASE_LO"), 0xFFFF_FFFF)
+    await FallingEdge(dut.clk)
+    assert read(dut.cq_base) == 0xFFFF_FFE0
+    await apb.write(addr("NP_SIZE"), 4)
+    await cycles(dut, 2)
+    assert pulses["hp_setup_pulse"] == 3 and pulses["np_setup_pulse"] == 1
+    assert pulses["cq_setup_pulse"] == 1
+
+    # Abort clears the enable in the same write and pulses once
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
+    await FallingEdge(dut.clk)
+    assert read(dut.hp_enable) == 1 and read(dut.np_enable) == 1
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN | CTRL_HP_ABORT)
+    await FallingEdge(dut.clk)
+    assert read(dut.hp_enable) == 0 and read(dut.np_enable) == 1
+    assert pulses["hp_abort_pulse"] == 1 and pulses["np_abort_pulse"] == 0
+    assert await apb.read(addr("CTRL")) == CTRL_NP_EN
+
+    # While aborting, the enable bit ignores writes
+    dut.hp_aborting.value = 1
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
+    assert await apb.read(addr("CTRL")) == CTRL_NP_EN
+    dut.hp_aborting.value = 0
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN | CTRL_NP_ABORT)
+    assert await apb.read(addr("CTRL")) == CTRL_HP_EN
+    assert pulses["np_abort_pulse"] == 1
+    watchdog.check()

@@ -1,0 +1,492 @@
+// ---------------------------------------------------------------------------
+// tmg_cmd.v : command processor, rings to jobs and records
+// ---------------------------------------------------------------------------
+`default_nettype none
+
+module tmg_cmd (
+    clk,
+    rst_n,
+    hp_base,
+    np_base,
+    cq_base,
+    hp_size,
+    np_size,
+    cq_size,
+    hp_pi,
+    np_pi,
+    cq_ci,
+    hp_enable,
+    np_enable,
+    hp_abort_pulse,
+    np_abort_pulse,
+    hp_setup_pulse,
+    np_setup_pulse,
+    cq_setup_pulse,
+    hp_ci,
+    np_ci,
+    cq_pi,
+    hp_busy,
+    np_busy,
+    hp_drained,
+    np_drained,
+    hp_aborting,
+    np_aborting,
+    halted,
+    fatal,
+    cq_full,
+    event_pulse,
+    desc_rd_req_valid,
+    desc_rd_req_ready,
+    desc_rd_req_addr,
+    desc_rd_req_bytes,
+    desc_rd_rsp_valid,
+    desc_rd_rsp_ready,
+    desc_rd_rsp_data,
+    desc_rd_rsp_last,
+    desc_rd_rsp_err,
+    rec_wr_req_valid,
+    rec_wr_req_ready,
+    rec_wr_req_addr,
+    rec_wr_req_beats,
+    rec_wr_dat_valid,
+    rec_wr_dat_ready,
+    rec_wr_dat_data,
+    rec_wr_dat_strb,
+    rec_wr_dat_last,
+    rec_wr_rsp_valid,
+    rec_wr_rsp_err,
+    job_valid,
+    job_ready,
+    job_data,
+    res_valid,
+    res_ready,
+    res_data,
+    abort_hp,
+    abort_np
+);
+
+  `include "tmg_defs.vh"
+
+  // UCI jobs pass their checks and then complete as UNSUPPORTED unless an
+  // encoder takes them from the job stream.
+  parameter HAS_UCI = 0;
+  parameter integer HP_ROB_DEPTH = ROB_HP_DEPTH;
+  parameter integer NP_ROB_DEPTH = ROB_NP_DEPTH;
+
+  localparam integer WORDS_W = 12 * 32;
+  localparam integer VISIBLE_W = 6;
+  localparam integer RESULT_DATA_W = RESULT_W - Q_STATUS_LSB;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Ring set-up and control
+  input wire [ADDR_W-1:0] hp_base;
+  input wire [ADDR_W-1:0] np_base;
+  input wire [ADDR_W-1:0] cq_base;
+  input wire [RING_SIZE_W-1:0] hp_size;
+  input wire [RING_SIZE_W-1:0] np_size;
+  input wire [RING_SIZE_W-1:0] cq_size;
+  input wire [RING_IDX_W-1:0] hp_pi;
+  input wire [RING_IDX_W-1:0] np_pi;
+  input wire [RING_IDX_W-1:0] cq_ci;
+  input wire hp_enable;
+  input wire np_enable;
+  input wire hp_abort_pulse;
+  input wire np_abort_pulse;
+  input wire hp_setup_pulse;
+  input wire np_setup_pulse;
+  input wire cq_setup_pulse;
+
+  // Status and events
+  output wire [RING_IDX_W-1:0] hp_ci;
+  output wire [RING_IDX_W-1:0] np_ci;
+  output wire [RING_IDX_W-1:0] cq_pi;
+  output wire hp_busy;
+  output wire np_busy;
+  output wire hp_drained;
+  output wire np_drained;
+  output wire hp_aborting;
+  output wire np_aborting;
+  output wire halted;
+  output wire fatal;
+  output wire cq_full;
+  output wire [IRQ_W-1:0] event_pulse;
+
+  // Descriptor reads, client 0 high priority, client 1 normal
+  output wire [1:0] desc_rd_req_valid;
+  input wire [1:0] desc_rd_req_ready;
+  output wire [2*ADDR_W-1:0] desc_rd_req_addr;
+  output wire [2*BYTES_W-1:0] desc_rd_req_bytes;
+  input wire [1:0] desc_rd_rsp_valid;
+  output wire [1:0] desc_rd_rsp_ready;
+  input wire [2*AXI_DATA_W-1:0] desc_rd_rsp_data;
+  input wire [1:0] desc_rd_rsp_last;
+  input wire [3:0] desc_rd_rsp_err;
+
+  // Record writes
+  output wire rec_wr_req_valid;
+  input wire rec_wr_req_ready;
+  output wire [ADDR_W-1:0] rec_wr_req_addr;
+  output wire [4:0] rec_wr_req_beats;
+  output wire rec_wr_dat_valid;
+  input wire rec_wr_dat_ready;
+  output wire [AXI_DATA_W-1:0] rec_wr_dat_data;
+  output wire [AXI_STRB_W-1:0] rec_wr_dat_strb;
+  output wire rec_wr_dat_last;
+  input wire rec_wr_rsp_valid;
+  input wire [1:0] rec_wr_rsp_err;
+
+  // Jobs to the scheduler and their results
+  output wire job_valid;
+  input wire job_ready;
+  output wire [JOB_W-1:0] job_data;
+  input wire res_valid;
+  output wire res_ready;
+  input wire [RESULT_W-1:0] res_data;
+
+  // Abort state per ring, held until drained
+  output wire abort_hp;
+  output wire abort_np;
+
+  // ===========================================================================
+  // Abort and drain
+  // ===========================================================================
+  // A ring drains once its reorder buffer is empty, which covers reads in
+  // flight, descriptors in the checks, jobs at the scheduler and the record
+  // being written.
+  reg  [1:0] aborting_reg;
+  reg  [1:0] drained_reg;
+  wire [1:0] abort_pulse;
+  wire [1:0] ring_aborting;
+  wire [1:0] rob_empty;
+  wire [1:0] drain_done;
+
+  assign abort_pulse   = {np_abort_pulse, hp_abort_pulse};
+  assign ring_aborting = aborting_reg | abort_pulse;
+  assign drain_done    = aborting_reg & rob_empty & ~abort_pulse;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborting_reg <= 2'b00;
+      drained_reg  <= 2'b00;
+    end else begin
+      aborting_reg <= (aborting_reg & ~drain_done) | abort_pulse;
+      drained_reg  <= ((drained_reg & ~abort_pulse) | drain_done) & ~{np_enable, hp_enable};
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor fetch
+  // ===========================================================================
+  wire [             1:0] rob_free;
+  wire [             1:0] rob_reserve;
+  wire [             1:0] rob_accept;
+  wire [     2*ROB_W-1:0] rob_accept_entry;
+  wire [             1:0] fetched_valid;
+  wire [             1:0] fetched_ready;
+  wire [   2*WORDS_W-1:0] fetched_words;
+  wire [             3:0] fetched_err;
+  wire [     2*ROB_W-1:0] fetched_entry;
+  wire [2*RING_IDX_W-1:0] fetched_index;
+  wire [ 2*VISIBLE_W-1:0] fetched_visible;
+
+  tmg_cmd_fetch #(
+      .ENTRIES(HP_ROB_DEPTH)
+  ) u_fetch_hp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (hp_enable),
+      .aborting        (ring_aborting[0]),
+      .halted          (halted),
+      .base            (hp_base),
+      .size            (hp_size),
+      .pi              (hp_pi),
+      .setup_pulse     (hp_setup_pulse),
+      .ci              (hp_ci),
+      .rob_free        (rob_free[0]),
+      .rob_reserve     (rob_reserve[0]),
+      .rob_accept      (rob_accept[0]),
+      .rob_accept_entry(rob_accept_entry[0+:ROB_W]),
+      .rd_req_valid    (desc_rd_req_valid[0]),
+      .rd_req_ready    (desc_rd_req_ready[0]),
+      .rd_req_addr     (desc_rd_req_addr[0+:ADDR_W]),
+      .rd_req_bytes    (desc_rd_req_bytes[0+:BYTES_W]),
+      .rd_rsp_valid    (desc_rd_rsp_valid[0]),
+      .rd_rsp_ready    (desc_rd_rsp_ready[0]),
+      .rd_rsp_data     (desc_rd_rsp_data[0+:AXI_DATA_W]),
+      .rd_rsp_last     (desc_rd_rsp_last[0]),
+      .rd_rsp_err      (desc_rd_rsp_err[0+:2]),
+      .desc_valid      (fetched_valid[0]),
+      .desc_ready      (fetched_ready[0]),
+      .desc_words      (fetched_words[0+:WORDS_W]),
+      .desc_err        (fetched_err[0+:2]),
+      .desc_entry      (fetched_entry[0+:ROB_W]),
+      .desc_index      (fetched_index[0+:RING_IDX_W]),
+      .desc_visible    (fetched_visible[0+:VISIBLE_W])
+  );
+
+  tmg_cmd_fetch #(
+      .ENTRIES(NP_ROB_DEPTH)
+  ) u_fetch_np (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (np_enable),
+      .aborting        (ring_aborting[1]),
+      .halted          (halted),
+      .base            (np_base),
+      .size            (np_size),
+      .pi              (np_pi),
+      .setup_pulse     (np_setup_pulse),
+      .ci              (np_ci),
+      .rob_free        (rob_free[1]),
+      .rob_reserve     (rob_reserve[1]),
+      .rob_accept      (rob_accept[1]),
+      .rob_accept_entry(rob_accept_entry[ROB_W+:ROB_W]),
+      .rd_req_valid    (desc_rd_req_valid[1]),
+      .rd_req_ready    (desc_rd_req_ready[1]),
+      .rd_req_addr     (desc_rd_req_addr[ADDR_W+:ADDR_W]),
+      .rd_req_bytes    (desc_rd_req_bytes[BYTES_W+:BYTES_W]),
+      .rd_rsp_valid    (desc_rd_rsp_valid[1]),
+      .rd_rsp_ready    (desc_rd_rsp_ready[1]),
+      .rd_rsp_data     (desc_rd_rsp_data[AXI_DATA_W+:AXI_DATA_W]),
+      .rd_rsp_last     (desc_rd_rsp_last[1]),
+      .rd_rsp_err      (desc_rd_rsp_err[2+:2]),
+      .desc_valid      (fetched_valid[1]),
+      .desc_ready      (fetched_ready[1]),
+      .desc_words      (fetched_words[WORDS_W+:WORDS_W]),
+      .desc_err        (fetched_err[2+:2]),
+      .desc_entry      (fetched_entry[ROB_W+:ROB_W]),
+      .desc_index      (fetched_index[RING_IDX_W+:RING_IDX_W]),
+      .desc_visible    (fetched_visible[VISIBLE_W+:VISIBLE_W])
+  );
+
+  // ===========================================================================
+  // Field checks
+  // ===========================================================================
+  wire                  checked_valid;
+  wire                  checked_ready;
+  wire                  checked_ring;
+  wire [     ROB_W-1:0] checked_entry;
+  wire [     TAG_W-1:0] checked_tag;
+  wire [R_STATUS_W-1:0] checked_status;
+  wire                  checked_job;
+  wire [     JOB_W-1:0] checked_job_data;
+
+  tmg_cmd_check #(
+      .HAS_UCI(HAS_UCI)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hp_valid    (fetched_valid[0]),
+      .hp_ready    (fetched_ready[0]),
+      .hp_words    (fetched_words[0+:WORDS_W]),
+      .hp_err      (fetched_err[0+:2]),
+      .hp_entry    (fetched_entry[0+:ROB_W]),
+      .hp_index    (fetched_index[0+:RING_IDX_W]),
+      .hp_visible  (fetched_visible[0+:VISIBLE_W]),
+      .np_valid    (fetched_valid[1]),
+      .np_ready    (fetched_ready[1]),
+      .np_words    (fetched_words[WORDS_W+:WORDS_W]),
+      .np_err      (fetched_err[2+:2]),
+      .np_entry    (fetched_entry[ROB_W+:ROB_W]),
+      .np_index    (fetched_index[RING_IDX_W+:RING_IDX_W]),
+      .np_visible  (fetched_visible[VISIBLE_W+:VISIBLE_W]),
+      .out_valid   (checked_valid),
+      .out_ready   (checked_ready),
+      .out_ring    (checked_ring),
+      .out_entry   (checked_entry),
+      .out_tag     (checked_tag),
+      .out_status  (checked_status),
+      .out_job     (checked_job),
+      .out_job_data(checked_job_data)
+  );
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  // The abort decision is taken when a checked descriptor leaves the checks.
+  // Only a job is aborted there; a rejected descriptor keeps its own status.
+  // A job already offered to the scheduler stays offered, and its result is
+  // dropped in favour of ABORTED.
+  reg                   job_valid_reg;
+  reg  [     JOB_W-1:0] job_data_reg;
+  wire                  dispatch_local;
+  wire                  dispatch;
+  wire [R_STATUS_W-1:0] dispatch_status;
+
+  assign dispatch_local = !checked_job || ring_aborting[checked_ring];
+  assign checked_ready = dispatch_local || !job_valid_reg || job_ready;
+  assign dispatch = checked_valid && checked_ready;
+  assign dispatch_status = (checked_job && ring_aborting[checked_ring]) ? ST_ABORTED :
+      checked_status;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_reg <= 1'b0;
+    end else if (dispatch && !dispatch_local) begin
+      job_valid_reg <= 1'b1;
+    end else if (job_ready) begin
+      job_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dispatch && !dispatch_local) begin
+      job_data_reg <= checked_job_data;
+    end
+  end
+
+  // ===========================================================================
+  // Reorder buffers
+  // ===========================================================================
+  wire [                1:0] rob_busy;
+  wire [                1:0] head_valid;
+  wire [        2*SEQ_W-1:0] head_seq;
+  wire [        2*TAG_W-1:0] head_tag;
+  wire [   2*R_STATUS_W-1:0] head_status;
+  wire [                1:0] head_use_result;
+  wire [2*RESULT_DATA_W-1:0] head_result;
+  wire [                1:0] retire;
+  wire                       result_ring;
+
+  assign result_ring = res_data[Q_RING_LSB];
+
+  tmg_cmd_rob #(
+      .DEPTH(HP_ROB_DEPTH)
+  ) u_rob_hp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reserve        (rob_reserve[0]),
+      .free           (rob_free[0]),
+      .empty          (rob_empty[0]),
+      .accept         (rob_accept[0]),
+      .accept_entry   (rob_accept_entry[0+:ROB_W]),
+      .busy           (rob_busy[0]),
+      .dispatch       (dispatch && checked_ring == RING_HP),
+      .dispatch_entry (checked_entry),
+      .dispatch_wait  (!dispatch_local),
+      .dispatch_tag   (checked_tag),
+      .dispatch_status(dispatch_status),
+      .abort_pulse    (abort_pulse[0]),
+      .result_valid   (res_valid && result_ring == RING_HP),
+      .result_entry   (res_data[Q_ROB_LSB+:ROB_W]),
+      .result_data    (res_data[RESULT_W-1:Q_STATUS_LSB]),
+      .head_valid     (head_valid[0]),
+      .head_seq       (head_seq[0+:SEQ_W]),
+      .head_tag       (head_tag[0+:TAG_W]),
+      .head_status    (head_status[0+:R_STATUS_W]),
+      .head_use_result(head_use_result[0]),
+      .head_result    (head_result[0+:RESULT_DATA_W]),
+      .retire         (retire[0])
+  );
+
+  tmg_cmd_rob #(
+      .DEPTH(NP_ROB_DEPTH)
+  ) u_rob_np (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reserve        (rob_reserve[1]),
+      .free           (rob_free[1]),
+      .empty          (rob_empty[1]),
+      .accept         (rob_accept[1]),
+      .accept_entry   (rob_accept_entry[ROB_W+:ROB_W]),
+      .busy           (rob_busy[1]),
+      .dispatch       (dispatch && checked_ring == RING_NP),
+      .dispatch_entry (checked_entry),
+      .dispatch_wait  (!dispatch_local),
+      .dispatch_tag   (checked_tag),
+      .dispatch_status(dispatch_status),
+      .abort_pulse    (abort_pulse[1]),
+      .result_valid   (res_valid && result_ring == RING_NP),
+      .result_entry   (res_data[Q_ROB_LSB+:ROB_W]),
+      .result_data    (res_data[RESULT_W-1:Q_STATUS_LSB]),
+      .head_valid     (head_valid[1]),
+      .head_seq       (head_seq[SEQ_W+:SEQ_W]),
+      .head_tag       (head_tag[TAG_W+:TAG_W]),
+      .head_status    (head_status[R_STATUS_W+:R_STATUS_W]),
+      .head_use_result(head_use_result[1]),
+      .head_result    (head_result[RESULT_DATA_W+:RESULT_DATA_W]),
+      .retire         (retire[1])
+  );
+
+  // ===========================================================================
+  // Completion writer
+  // ===========================================================================
+  wire record_pulse;
+  wire fatal_pulse;
+
+  tmg_cmd_cpl u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cq_base         (cq_base),
+      .cq_size         (cq_size),
+      .cq_ci           (cq_ci),
+      .cq_setup_pulse  (cq_setup_pulse),
+      .cq_pi           (cq_pi),
+      .cq_full         (cq_full),
+      .halted          (halted),
+      .record_pulse    (record_pulse),
+      .fatal_pulse     (fatal_pulse),
+      .head_valid      (head_valid),
+      .head_seq        (head_seq),
+      .head_tag        (head_tag),
+      .head_status     (head_status),
+      .head_use_result (head_use_result),
+      .head_result     (head_result),
+      .retire          (retire),
+      .rec_wr_req_valid(rec_wr_req_valid),
+      .rec_wr_req_ready(rec_wr_req_ready),
+      .rec_wr_req_addr (rec_wr_req_addr),
+      .rec_wr_req_beats(rec_wr_req_beats),
+      .rec_wr_dat_valid(rec_wr_dat_valid),
+      .rec_wr_dat_ready(rec_wr_dat_ready),
+      .rec_wr_dat_data (rec_wr_dat_data),
+      .rec_wr_dat_strb (rec_wr_dat_strb),
+      .rec_wr_dat_last (rec_wr_dat_last),
+      .rec_wr_rsp_valid(rec_wr_rsp_valid),
+      .rec_wr_rsp_err  (rec_wr_rsp_err)
+  );
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  reg [IRQ_W-1:0] event_reg;
+  reg [IRQ_W-1:0] event_next;
+
+  always @(*) begin
+    event_next                     = {IRQ_W{1'b0}};
+    event_next[IRQ_RECORD_BIT]     = record_pulse;
+    event_next[IRQ_HP_DRAINED_BIT] = drain_done[0];
+    event_next[IRQ_NP_DRAINED_BIT] = drain_done[1];
+    event_next[IRQ_FATAL_BIT]      = fatal_pulse;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_reg <= {IRQ_W{1'b0}};
+    end else begin
+      event_reg <= event_next;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign event_pulse = event_reg;
+  assign hp_busy     = rob_busy[0];
+  assign np_busy     = rob_busy[1];
+  assign hp_drained  = drained_reg[0];
+  assign np_drained  = drained_reg[1];
+  assign hp_aborting = aborting_reg[0];
+  assign np_aborting = aborting_reg[1];
+  assign fatal       = halted;
+  assign abort_hp    = aborting_reg[0];
+  assign abort_np    = aborting_reg[1];
+  assign job_valid   = job_valid_reg;
+  assign job_data    = job_data_reg;
+  assign res_ready   = 1'b1;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,268 @@
+// ---------------------------------------------------------------------------
+// tmg_cmd_fetch.v : descriptor prefetch of one ring
+// ---------------------------------------------------------------------------
+`default_nettype none
+
+module tmg_cmd_fetch (
+    clk,
+    rst_n,
+    enable,
+    aborting,
+    halted,
+    base,
+    size,
+    pi,
+    setup_pulse,
+    ci,
+    rob_free,
+    rob_reserve,
+    rob_accept,
+    rob_accept_entry,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req_addr,
+    rd_req_bytes,
+    rd_rsp_valid,
+    rd_rsp_ready,
+    rd_rsp_data,
+    rd_rsp_last,
+    rd_rsp_err,
+    desc_valid,
+    desc_ready,
+    desc_words,
+    desc_err,
+    desc_entry,
+    desc_index,
+    desc_visible
+);
+
+  `include "tmg_defs.vh"
+
+  parameter integer ENTRIES = ROB_HP_DEPTH;
+
+  localparam integer WORDS_W = 12 * 32;
+  localparam integer VISIBLE_W = 6;
+  localparam integer TRACK_W = VISIBLE_W + RING_IDX_W;
+  localparam integer LEVEL_W = $clog2(ENTRIES + 1);
+  localparam [VISIBLE_W-1:0] VISIBLE_SAT = {VISIBLE_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // Ring state
+  input wire enable;
+  input wire aborting;
+  input wire halted;
+  input wire [ADDR_W-1:0] base;
+  input wire [RING_SIZE_W-1:0] size;
+  input wire [RING_IDX_W-1:0] pi;
+  input wire setup_pulse;
+  output wire [RING_IDX_W-1:0] ci;
+
+  // Reorder buffer
+  input wire rob_free;
+  output wire rob_reserve;
+  output wire rob_accept;
+  input wire [ROB_W-1:0] rob_accept_entry;
+
+  // DMA read client
+  output wire rd_req_valid;
+  input wire rd_req_ready;
+  output wire [ADDR_W-1:0] rd_req_addr;
+  output wire [BYTES_W-1:0] rd_req_bytes;
+  input wire rd_rsp_valid;
+  output wire rd_rsp_ready;
+  input wire [AXI_DATA_W-1:0] rd_rsp_data;
+  input wire rd_rsp_last;
+  input wire [1:0] rd_rsp_err;
+
+  // Fetched descriptor
+  output wire desc_valid;
+  input wire desc_ready;
+  output wire [WORDS_W-1:0] desc_words;
+  output wire [1:0] desc_err;
+  output wire [ROB_W-1:0] desc_entry;
+  output wire [RING_IDX_W-1:0] desc_index;
+  output wire [VISIBLE_W-1:0] desc_visible;
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+  reg  [RING_IDX_W-1:0] issue_index_reg;
+  reg                   req_valid_reg;
+  reg  [    ADDR_W-1:0] req_addr_reg;
+  wire                  track_ready;
+  wire                  track_valid;
+  wire [   TRACK_W-1:0] track_head;
+  wire [   LEVEL_W-1:0] track_level;
+  wire                  unused_track;
+  wire                  can_issue;
+  wire                  issue;
+  wire [RING_IDX_W-1:0] issue_index_next;
+  wire [ RING_SIZE_W:0] ahead;
+  wire [ RING_SIZE_W:0] visible_full;
+  wire [ VISIBLE_W-1:0] visible;
+
+  assign can_issue = enable && !aborting && !halted && (issue_index_reg != pi) && rob_free &&
+      track_ready;
+  assign issue = can_issue && (!req_valid_reg || rd_req_ready);
+
+  assign issue_index_next = ({1'b0, issue_index_reg} + 1'b1 == size) ?
+      {RING_IDX_W{1'b0}} : issue_index_reg + 1'b1;
+
+  // Descriptors visible at issue, this one included, saturated
+  assign ahead = {2'b00, pi} - {2'b00, issue_index_reg};
+  assign visible_full = ahead[RING_SIZE_W] ? ahead + {1'b0, size} : ahead;
+  assign visible = (visible_full > {{(RING_SIZE_W + 1 - VISIBLE_W) {1'b0}}, VISIBLE_SAT}) ?
+      VISIBLE_SAT : visible_full[VISIBLE_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_index_reg <= {RING_IDX_W{1'b0}};
+      req_valid_reg   <= 1'b0;
+    end else begin
+      if (setup_pulse) begin
+        issue_index_reg <= {RING_IDX_W{1'b0}};
+      end else if (issue) begin
+        issue_index_reg <= issue_index_next;
+      end
+      if (issue) begin
+        req_valid_reg <= 1'b1;
+      end else if (rd_req_ready) begin
+        req_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      req_addr_reg <= {
+        base[ADDR_W-1:6] + {{(ADDR_W - 6 - RING_IDX_W) {1'b0}}, issue_index_reg}, 6'd0
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Reads in flight
+  // ===========================================================================
+  // Index and visible count of every issued read, oldest first. Responses
+  // come back in issue order.
+  wire last_beat;
+  wire rsp_take;
+
+  tmg_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(ENTRIES)
+  ) u_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue),
+      .s_ready(track_ready),
+      .s_data ({visible, issue_index_reg}),
+      .m_valid(track_valid),
+      .m_ready(last_beat),
+      .m_data (track_head),
+      .full   (),
+      .empty  (),
+      .level  (track_level)
+  );
+
+  assign unused_track = ^{track_valid, base[5:0]};
+
+  // ===========================================================================
+  // Beat assembly
+  // ===========================================================================
+  reg                  hold_valid_reg;
+  reg [           1:0] beat_reg;
+  reg [   WORDS_W-1:0] words_reg;
+  reg [           1:0] err_reg;
+  reg [     ROB_W-1:0] entry_reg;
+  reg [RING_IDX_W-1:0] index_reg;
+  reg [ VISIBLE_W-1:0] visible_reg;
+
+  assign rsp_take  = rd_rsp_valid && !hold_valid_reg;
+  assign last_beat = rsp_take && rd_rsp_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+      beat_reg       <= 2'd0;
+    end else begin
+      if (last_beat) begin
+        hold_valid_reg <= 1'b1;
+      end else if (desc_ready) begin
+        hold_valid_reg <= 1'b0;
+      end
+      if (last_beat) begin
+        beat_reg <= 2'd0;
+      end else if (rsp_take) begin
+        beat_reg <= beat_reg + 1'b1;
+      end
+    end
+  end
+
+  // Words 12 to 15 are reserved and dropped
+  always @(posedge clk) begin
+    if (rsp_take) begin
+      case (beat_reg)
+        2'd0:    words_reg[127:0] <= rd_rsp_data;
+        2'd1:    words_reg[255:128] <= rd_rsp_data;
+        2'd2:    words_reg[383:256] <= rd_rsp_data;
+        default: ;
+      endcase
+    end
+    if (last_beat) begin
+      err_reg     <= rd_rsp_err;
+      entry_reg   <= rob_accept_entry;
+      index_reg   <= track_head[RING_IDX_W-1:0];
+      visible_reg <= track_head[TRACK_W-1:RING_IDX_W];
+    end
+  end
+
+  // ===========================================================================
+  // Consumer index
+  // ===========================================================================
+  // Reads issued before a ring set-up still complete and are accepted, but
+  // they do not move the new ring's consumer index.
+  reg  [RING_IDX_W-1:0] ci_reg;
+  reg  [   LEVEL_W-1:0] stale_reg;
+  wire [RING_IDX_W-1:0] ci_next;
+
+  assign ci_next = ({1'b0, ci_reg} + 1'b1 == size) ? {RING_IDX_W{1'b0}} : ci_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ci_reg    <= {RING_IDX_W{1'b0}};
+      stale_reg <= {LEVEL_W{1'b0}};
+    end else if (setup_pulse) begin
+      ci_reg    <= {RING_IDX_W{1'b0}};
+      stale_reg <= track_level - {{(LEVEL_W - 1) {1'b0}}, last_beat};
+    end else if (last_beat) begin
+      if (stale_reg != {LEVEL_W{1'b0}}) begin
+        stale_reg <= stale_reg - 1'b1;
+      end else begin
+        ci_reg <= ci_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign rd_req_valid = req_valid_reg;
+  assign rd_req_addr  = req_addr_reg;
+  assign rd_req_bytes = DESC_BYTES[BYTES_W-1:0];
+  assign rd_rsp_ready = !hold_valid_reg;
+  assign rob_reserve  = issue;
+  assign rob_accept   = last_beat;
+  assign ci           = ci_reg;
+  assign desc_valid   = hold_valid_reg;
+  assign desc_words   = words_reg;
+  assign desc_err     = err_reg;
+  assign desc_entry   = entry_reg;
+  assign desc_index   = index_reg;
+  assign desc_visible = visible_reg;
+
+endmodule
+
+`default_nettype wire

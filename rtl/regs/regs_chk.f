@@ -1,0 +1,5 @@
+// ---------------------------------------------------------------------------
+// regs_chk.f : register file checkers
+// ---------------------------------------------------------------------------
+rtl/regs/tmg_regs_chk.sv
+rtl/regs/tmg_regs_bind.sv
