@@ -1,0 +1,686 @@
+// ---------------------------------------------------------------------------
+// tmg_top.v : Temagami-FEC polar codec top level
+// ---------------------------------------------------------------------------
+`default_nettype none
+
+module tmg_top #(
+    parameter integer ADDR_WIDTH = 40
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+
+    // APB4 slave
+    input  wire                  s_apb_psel,
+    input  wire                  s_apb_penable,
+    input  wire                  s_apb_pwrite,
+    input  wire [          11:0] s_apb_paddr,
+    input  wire [          31:0] s_apb_pwdata,
+    input  wire [           3:0] s_apb_pstrb,
+    input  wire [           2:0] s_apb_pprot,
+    output wire [          31:0] s_apb_prdata,
+    output wire                  s_apb_pready,
+    output wire                  s_apb_pslverr,
+
+    // AXI4 master, write address
+    output wire [           3:0] m_axi_awid,
+    output wire [ADDR_WIDTH-1:0] m_axi_awaddr,
+    output wire [           7:0] m_axi_awlen,
+    output wire [           2:0] m_axi_awsize,
+    output wire [           1:0] m_axi_awburst,
+    output wire                  m_axi_awlock,
+    output wire [           3:0] m_axi_awcache,
+    output wire [           2:0] m_axi_awprot,
+    output wire [           3:0] m_axi_awqos,
+    output wire                  m_axi_awvalid,
+    input  wire                  m_axi_awready,
+
+    // AXI4 master, write data
+    output wire [         127:0] m_axi_wdata,
+    output wire [          15:0] m_axi_wstrb,
+    output wire                  m_axi_wlast,
+    output wire                  m_axi_wvalid,
+    input  wire                  m_axi_wready,
+
+    // AXI4 master, write response
+    input  wire [           3:0] m_axi_bid,
+    input  wire [           1:0] m_axi_bresp,
+    input  wire                  m_axi_bvalid,
+    output wire                  m_axi_bready,
+
+    // AXI4 master, read address
+    output wire [           3:0] m_axi_arid,
+    output wire [ADDR_WIDTH-1:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire                  m_axi_arlock,
+    output wire [           3:0] m_axi_arcache,
+    output wire [           2:0] m_axi_arprot,
+    output wire [           3:0] m_axi_arqos,
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+
+    // AXI4 master, read data
+    input  wire [           3:0] m_axi_rid,
+    input  wire [         127:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    input  wire                  m_axi_rlast,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+
+    output wire                  irq
+);
+
+  `include "tmg_defs.vh"
+
+  // ===========================================================================
+  // Register file to command processor
+  // ===========================================================================
+  wire [       ADDR_W-1:0] hp_base;
+  wire [       ADDR_W-1:0] np_base;
+  wire [       ADDR_W-1:0] cq_base;
+  wire [  RING_SIZE_W-1:0] hp_size;
+  wire [  RING_SIZE_W-1:0] np_size;
+  wire [  RING_SIZE_W-1:0] cq_size;
+  wire [   RING_IDX_W-1:0] hp_pi;
+  wire [   RING_IDX_W-1:0] np_pi;
+  wire [   RING_IDX_W-1:0] cq_ci;
+  wire                     hp_enable;
+  wire                     np_enable;
+  wire                     hp_abort_pulse;
+  wire                     np_abort_pulse;
+  wire                     hp_setup_pulse;
+  wire                     np_setup_pulse;
+  wire                     cq_setup_pulse;
+  wire [              1:0] bp_shift;
+  wire [              5:0] bp_stable;
+  wire [              5:0] bp_osc;
+  wire [              5:0] bp_noprog;
+  wire [             19:0] wdog_bp;
+  wire [             19:0] wdog_scl;
+  wire [             19:0] wdog_uci;
+  wire [             31:0] ecc_inject;
+  wire [   RING_IDX_W-1:0] hp_ci;
+  wire [   RING_IDX_W-1:0] np_ci;
+  wire [   RING_IDX_W-1:0] cq_pi;
+  wire                     hp_busy;
+  wire                     np_busy;
+  wire                     hp_drained;
+  wire                     np_drained;
+  wire                     hp_aborting;
+  wire                     np_aborting;
+  wire                     halted;
+  wire                     fatal;
+  wire                     cq_full;
+  wire [        IRQ_W-1:0] cmd_event_pulse;
+  wire [        IRQ_W-1:0] event_pulse;
+
+  // ===========================================================================
+  // DMA clients
+  // ===========================================================================
+  wire [   RD_CLIENTS-1:0] rd_req_valid;
+  wire [   RD_CLIENTS-1:0] rd_req_ready;
+  wire [RD_CLIENTS*ADDR_W-1:0] rd_req_addr;
+  wire [RD_CLIENTS*BYTES_W-1:0] rd_req_bytes;
+  wire [   RD_CLIENTS-1:0] rd_rsp_valid;
+  wire [   RD_CLIENTS-1:0] rd_rsp_ready;
+  wire [RD_CLIENTS*AXI_DATA_W-1:0] rd_rsp_data;
+  wire [   RD_CLIENTS-1:0] rd_rsp_last;
+  wire [ RD_CLIENTS*2-1:0] rd_rsp_err;
+  wire [   WR_CLIENTS-1:0] wr_req_valid;
+  wire [   WR_CLIENTS-1:0] wr_req_ready;
+  wire [WR_CLIENTS*ADDR_W-1:0] wr_req_addr;
+  wire [WR_CLIENTS*10-1:0] wr_req_beats;
+  wire [   WR_CLIENTS-1:0] wr_dat_valid;
+  wire [   WR_CLIENTS-1:0] wr_dat_ready;
+  wire [WR_CLIENTS*AXI_DATA_W-1:0] wr_dat_data;
+  wire [WR_CLIENTS*AXI_STRB_W-1:0] wr_dat_strb;
+  wire [   WR_CLIENTS-1:0] wr_dat_last;
+  wire [   WR_CLIENTS-1:0] wr_rsp_valid;
+  wire [ WR_CLIENTS*2-1:0] wr_rsp_err;
+  wire                     dma_idle;
+
+  wire [              1:0] desc_rd_req_valid;
+  wire [              1:0] desc_rd_req_ready;
+  wire [     2*ADDR_W-1:0] desc_rd_req_addr;
+  wire [    2*BYTES_W-1:0] desc_rd_req_bytes;
+  wire [              1:0] desc_rd_rsp_valid;
+  wire [              1:0] desc_rd_rsp_ready;
+  wire [ 2*AXI_DATA_W-1:0] desc_rd_rsp_data;
+  wire [              1:0] desc_rd_rsp_last;
+  wire [              3:0] desc_rd_rsp_err;
+  wire                     rec_wr_req_valid;
+  wire                     rec_wr_req_ready;
+  wire [       ADDR_W-1:0] rec_wr_req_addr;
+  wire [              4:0] rec_wr_req_beats;
+  wire                     rec_wr_dat_valid;
+  wire                     rec_wr_dat_ready;
+  wire [   AXI_DATA_W-1:0] rec_wr_dat_data;
+  wire [   AXI_STRB_W-1:0] rec_wr_dat_strb;
+  wire                     rec_wr_dat_last;
+  wire                     rec_wr_rsp_valid;
+  wire [              1:0] rec_wr_rsp_err;
+  wire                     llr_rd_req_valid;
+  wire                     llr_rd_req_ready;
+  wire [       ADDR_W-1:0] llr_rd_req_addr;
+  wire [      BYTES_W-1:0] llr_rd_req_bytes;
+  wire                     llr_rd_rsp_valid;
+  wire                     llr_rd_rsp_ready;
+  wire [   AXI_DATA_W-1:0] llr_rd_rsp_data;
+  wire                     llr_rd_rsp_last;
+  wire [              1:0] llr_rd_rsp_err;
+
+  // ===========================================================================
+  // Scheduler, rate recovery, code construction, store and SCL
+  // ===========================================================================
+  wire                     job_valid;
+  wire                     job_ready;
+  wire [        JOB_W-1:0] job_data;
+  wire                     res_valid;
+  wire                     res_ready;
+  wire [     RESULT_W-1:0] res_data;
+  wire                     abort_hp;
+  wire                     abort_np;
+
+  wire                     rr_start_valid;
+  wire                     rr_start_ready;
+  wire [       SLOT_W-1:0] rr_start_slot;
+  wire [       ADDR_W-1:0] rr_start_in_addr;
+  wire                     rr_start_link;
+  wire [       ADDR_W-1:0] rr_start_link_addr;
+  wire [          E_W-1:0] rr_start_e;
+  wire [      LOG2N_W-1:0] rr_start_log2n;
+  wire [          K_W-1:0] rr_start_k;
+  wire                     rr_done_valid;
+  wire                     rr_done_ready;
+  wire [       SLOT_W-1:0] rr_done_slot;
+  wire [              1:0] rr_done_err;
+  wire                     rr_done_all_zero;
+
+  wire                     cc_req_valid;
+  wire                     cc_req_ready;
+  wire [              1:0] cc_req_target;
+  wire [              3:0] cc_req_type;
+  wire [      LOG2N_W-1:0] cc_req_log2n;
+  wire [          K_W-1:0] cc_req_k;
+  wire [          E_W-1:0] cc_req_e;
+  wire                     cc_done_pulse;
+  wire                     tbl_valid;
+  wire [              1:0] tbl_target;
+  wire [    TBL_SEL_W-1:0] tbl_sel;
+  wire [   TBL_ADDR_W-1:0] tbl_addr;
+  wire [   TBL_DATA_W-1:0] tbl_data;
+
+  wire                     st_wr_valid;
+  wire                     st_wr_ready;
+  wire [       SLOT_W-1:0] st_wr_slot;
+  wire [        ROW_W-1:0] st_wr_row;
+  wire [   ROW_DATA_W-1:0] st_wr_data;
+  wire [              1:0] ld_req_valid;
+  wire [              1:0] ld_req_ready;
+  wire [     2*SLOT_W-1:0] ld_req_slot;
+  wire [      2*ROW_W-1:0] ld_req_row;
+  wire [              1:0] ld_rsp_valid;
+  wire [ 2*ROW_DATA_W-1:0] ld_rsp_data;
+  wire [              1:0] ld_rsp_corrected;
+  wire [              1:0] ld_rsp_uncorrectable;
+  wire                     ecc_event_valid;
+  wire                     ecc_event_uncorrectable;
+  wire [ STORE_ADDR_W-1:0] ecc_event_addr;
+  wire [  ROW_CHECK_W-1:0] ecc_event_syndrome;
+
+  wire                     scl_next_free;
+  wire                     scl_job_valid;
+  wire                     scl_job_ready;
+  wire [       SLOT_W-1:0] scl_job_slot;
+  wire [  LIST_LOG2_W-1:0] scl_job_list_log2;
+  wire [      LOG2N_W-1:0] scl_job_log2n;
+  wire [          K_W-1:0] scl_job_k;
+  wire [              3:0] scl_job_type;
+  wire [              2:0] scl_job_rnti_cnt;
+  wire [   4*RNTI_W-1:0]   scl_job_rnti;
+  wire                     scl_res_valid;
+  wire                     scl_res_ready;
+  wire [              7:0] scl_res_status;
+  wire                     scl_res_found;
+  wire [              1:0] scl_res_rnti_idx;
+  wire [         PM_W-1:0] scl_res_metric;
+  wire [    PAYLOAD_W-1:0] scl_res_payload;
+  wire                     scl_abort_pulse;
+  wire                     scl_internal_err_pulse;
+  wire                     scl_busy;
+
+  // ===========================================================================
+  // Interrupt events
+  // ===========================================================================
+  // The error unit is not part of this build, so its counters read 0.
+  assign event_pulse = cmd_event_pulse
+                     | ({{(IRQ_W-1){1'b0}}, ecc_event_valid & ecc_event_uncorrectable} << IRQ_ECC_UNCORR_BIT)
+                     | ({{(IRQ_W-1){1'b0}}, ecc_event_valid & ~ecc_event_uncorrectable} << IRQ_ECC_CORR_BIT)
+                     | ({{(IRQ_W-1){1'b0}}, scl_internal_err_pulse} << IRQ_INTERNAL_BIT);
+
+  // ===========================================================================
+  // Register file
+  // ===========================================================================
+  tmg_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .hp_base           (hp_base),
+      .np_base           (np_base),
+      .cq_base           (cq_base),
+      .hp_size           (hp_size),
+      .np_size           (np_size),
+      .cq_size           (cq_size),
+      .hp_pi             (hp_pi),
+      .np_pi             (np_pi),
+      .cq_ci             (cq_ci),
+      .hp_enable         (hp_enable),
+      .np_enable         (np_enable),
+      .hp_abort_pulse    (hp_abort_pulse),
+      .np_abort_pulse    (np_abort_pulse),
+      .hp_setup_pulse    (hp_setup_pulse),
+      .np_setup_pulse    (np_setup_pulse),
+      .cq_setup_pulse    (cq_setup_pulse),
+      .bp_shift          (bp_shift),
+      .bp_stable         (bp_stable),
+      .bp_osc            (bp_osc),
+      .bp_noprog         (bp_noprog),
+      .wdog_bp           (wdog_bp),
+      .wdog_scl          (wdog_scl),
+      .wdog_uci          (wdog_uci),
+      .ecc_inject        (ecc_inject),
+      .irq               (irq),
+      .hp_ci             (hp_ci),
+      .np_ci             (np_ci),
+      .cq_pi             (cq_pi),
+      .hp_busy           (hp_busy),
+      .np_busy           (np_busy),
+      .hp_drained        (hp_drained),
+      .np_drained        (np_drained),
+      .hp_aborting       (hp_aborting),
+      .np_aborting       (np_aborting),
+      .halted            (halted),
+      .fatal             (fatal),
+      .cq_full           (cq_full),
+      .event_pulse       (event_pulse),
+      .ecc_corr_count    (32'd0),
+      .ecc_uncorr_count  (32'd0),
+      .ecc_first         (32'd0),
+      .internal_err_count(32'd0)
+  );
+
+  // ===========================================================================
+  // Command processor
+  // ===========================================================================
+  tmg_cmd u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hp_base          (hp_base),
+      .np_base          (np_base),
+      .cq_base          (cq_base),
+      .hp_size          (hp_size),
+      .np_size          (np_size),
+      .cq_size          (cq_size),
+      .hp_pi            (hp_pi),
+      .np_pi            (np_pi),
+      .cq_ci            (cq_ci),
+      .hp_enable        (hp_enable),
+      .np_enable        (np_enable),
+      .hp_abort_pulse   (hp_abort_pulse),
+      .np_abort_pulse   (np_abort_pulse),
+      .hp_setup_pulse   (hp_setup_pulse),
+      .np_setup_pulse   (np_setup_pulse),
+      .cq_setup_pulse   (cq_setup_pulse),
+      .hp_ci            (hp_ci),
+      .np_ci            (np_ci),
+      .cq_pi            (cq_pi),
+      .hp_busy          (hp_busy),
+      .np_busy          (np_busy),
+      .hp_drained       (hp_drained),
+      .np_drained       (np_drained),
+      .hp_aborting      (hp_aborting),
+      .np_aborting      (np_aborting),
+      .halted           (halted),
+      .fatal            (fatal),
+      .cq_full          (cq_full),
+      .event_pulse      (cmd_event_pulse),
+      .desc_rd_req_valid(desc_rd_req_valid),
+      .desc_rd_req_ready(desc_rd_req_ready),
+      .desc_rd_req_addr (desc_rd_req_addr),
+      .desc_rd_req_bytes(desc_rd_req_bytes),
+      .desc_rd_rsp_valid(desc_rd_rsp_valid),
+      .desc_rd_rsp_ready(desc_rd_rsp_ready),
+      .desc_rd_rsp_data (desc_rd_rsp_data),
+      .desc_rd_rsp_last (desc_rd_rsp_last),
+      .desc_rd_rsp_err  (desc_rd_rsp_err),
+      .rec_wr_req_valid (rec_wr_req_valid),
+      .rec_wr_req_ready (rec_wr_req_ready),
+      .rec_wr_req_addr  (rec_wr_req_addr),
+      .rec_wr_req_beats (rec_wr_req_beats),
+      .rec_wr_dat_valid (rec_wr_dat_valid),
+      .rec_wr_dat_ready (rec_wr_dat_ready),
+      .rec_wr_dat_data  (rec_wr_dat_data),
+      .rec_wr_dat_strb  (rec_wr_dat_strb),
+      .rec_wr_dat_last  (rec_wr_dat_last),
+      .rec_wr_rsp_valid (rec_wr_rsp_valid),
+      .rec_wr_rsp_err   (rec_wr_rsp_err),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_data         (job_data),
+      .res_valid        (res_valid),
+      .res_ready        (res_ready),
+      .res_data         (res_data),
+      .abort_hp         (abort_hp),
+      .abort_np         (abort_np)
+  );
+
+  // ===========================================================================
+  // DMA client map
+  // ===========================================================================
+  // Read clients in priority order: high-priority descriptors, LLRs, normal
+  // descriptors, UCI payloads. The UCI clients stay idle in this build.
+  assign rd_req_valid = {1'b0, desc_rd_req_valid[1], llr_rd_req_valid, desc_rd_req_valid[0]};
+  assign rd_req_addr  = {{ADDR_W{1'b0}}, desc_rd_req_addr[2*ADDR_W-1:ADDR_W], llr_rd_req_addr,
+                         desc_rd_req_addr[ADDR_W-1:0]};
+  assign rd_req_bytes = {{BYTES_W{1'b0}}, desc_rd_req_bytes[2*BYTES_W-1:BYTES_W], llr_rd_req_bytes,
+                         desc_rd_req_bytes[BYTES_W-1:0]};
+  assign rd_rsp_ready = {1'b1, desc_rd_rsp_ready[1], llr_rd_rsp_ready, desc_rd_rsp_ready[0]};
+
+  assign desc_rd_req_ready = {rd_req_ready[RD_CLIENT_NP_DESC], rd_req_ready[RD_CLIENT_HP_DESC]};
+  assign desc_rd_rsp_valid = {rd_rsp_valid[RD_CLIENT_NP_DESC], rd_rsp_valid[RD_CLIENT_HP_DESC]};
+  assign desc_rd_rsp_data  = {rd_rsp_data[RD_CLIENT_NP_DESC*AXI_DATA_W+:AXI_DATA_W],
+                              rd_rsp_data[RD_CLIENT_HP_DESC*AXI_DATA_W+:AXI_DATA_W]};
+  assign desc_rd_rsp_last  = {rd_rsp_last[RD_CLIENT_NP_DESC], rd_rsp_last[RD_CLIENT_HP_DESC]};
+  assign desc_rd_rsp_err   = {rd_rsp_err[RD_CLIENT_NP_DESC*2+:2], rd_rsp_err[RD_CLIENT_HP_DESC*2+:2]};
+
+  assign llr_rd_req_ready = rd_req_ready[RD_CLIENT_LLR];
+  assign llr_rd_rsp_valid = rd_rsp_valid[RD_CLIENT_LLR];
+  assign llr_rd_rsp_data  = rd_rsp_data[RD_CLIENT_LLR*AXI_DATA_W+:AXI_DATA_W];
+  assign llr_rd_rsp_last  = rd_rsp_last[RD_CLIENT_LLR];
+  assign llr_rd_rsp_err   = rd_rsp_err[RD_CLIENT_LLR*2+:2];
+
+  // Write clients: completion records, UCI output
+  assign wr_req_valid = {1'b0, rec_wr_req_valid};
+  assign wr_req_addr  = {{ADDR_W{1'b0}}, rec_wr_req_addr};
+  assign wr_req_beats = {10'd0, 5'd0, rec_wr_req_beats};
+  assign wr_dat_valid = {1'b0, rec_wr_dat_valid};
+  assign wr_dat_data  = {{AXI_DATA_W{1'b0}}, rec_wr_dat_data};
+  assign wr_dat_strb  = {{AXI_STRB_W{1'b0}}, rec_wr_dat_strb};
+  assign wr_dat_last  = {1'b0, rec_wr_dat_last};
+
+  assign rec_wr_req_ready = wr_req_ready[WR_CLIENT_RECORD];
+  assign rec_wr_dat_ready = wr_dat_ready[WR_CLIENT_RECORD];
+  assign rec_wr_rsp_valid = wr_rsp_valid[WR_CLIENT_RECORD];
+  assign rec_wr_rsp_err   = wr_rsp_err[WR_CLIENT_RECORD*2+:2];
+
+  // ===========================================================================
+  // DMA engine
+  // ===========================================================================
+  wire [ADDR_W-1:0] axi_awaddr;
+  wire [ADDR_W-1:0] axi_araddr;
+
+  assign m_axi_awaddr = axi_awaddr[ADDR_WIDTH-1:0];
+  assign m_axi_araddr = axi_araddr[ADDR_WIDTH-1:0];
+
+  tmg_dma #(
+      .ADDR_WIDTH(ADDR_W)
+  ) u_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req_addr  (rd_req_addr),
+      .rd_req_bytes (rd_req_bytes),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp_ready (rd_rsp_ready),
+      .rd_rsp_data  (rd_rsp_data),
+      .rd_rsp_last  (rd_rsp_last),
+      .rd_rsp_err   (rd_rsp_err),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req_addr  (wr_req_addr),
+      .wr_req_beats (wr_req_beats),
+      .wr_dat_valid (wr_dat_valid),
+      .wr_dat_ready (wr_dat_ready),
+      .wr_dat_data  (wr_dat_data),
+      .wr_dat_strb  (wr_dat_strb),
+      .wr_dat_last  (wr_dat_last),
+      .wr_rsp_valid (wr_rsp_valid),
+      .wr_rsp_err   (wr_rsp_err),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .idle         (dma_idle)
+  );
+
+  // ===========================================================================
+  // Blind-search scheduler
+  // ===========================================================================
+  tmg_bsched u_bsched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_data          (job_data),
+      .res_valid         (res_valid),
+      .res_ready         (res_ready),
+      .res_data          (res_data),
+      .abort_hp          (abort_hp),
+      .abort_np          (abort_np),
+      .rr_start_valid    (rr_start_valid),
+      .rr_start_ready    (rr_start_ready),
+      .rr_start_slot     (rr_start_slot),
+      .rr_start_in_addr  (rr_start_in_addr),
+      .rr_start_link     (rr_start_link),
+      .rr_start_link_addr(rr_start_link_addr),
+      .rr_start_e        (rr_start_e),
+      .rr_start_log2n    (rr_start_log2n),
+      .rr_start_k        (rr_start_k),
+      .rr_done_valid     (rr_done_valid),
+      .rr_done_ready     (rr_done_ready),
+      .rr_done_slot      (rr_done_slot),
+      .rr_done_err       (rr_done_err),
+      .rr_done_all_zero  (rr_done_all_zero),
+      .cc_req_valid      (cc_req_valid),
+      .cc_req_ready      (cc_req_ready),
+      .cc_req_target     (cc_req_target),
+      .cc_req_type       (cc_req_type),
+      .cc_req_log2n      (cc_req_log2n),
+      .cc_req_k          (cc_req_k),
+      .cc_req_e          (cc_req_e),
+      .cc_done_pulse     (cc_done_pulse),
+      .scl_next_free     (scl_next_free),
+      .scl_job_valid     (scl_job_valid),
+      .scl_job_ready     (scl_job_ready),
+      .scl_job_slot      (scl_job_slot),
+      .scl_job_list_log2 (scl_job_list_log2),
+      .scl_job_log2n     (scl_job_log2n),
+      .scl_job_k         (scl_job_k),
+      .scl_job_type      (scl_job_type),
+      .scl_job_rnti_cnt  (scl_job_rnti_cnt),
+      .scl_job_rnti      (scl_job_rnti),
+      .scl_res_valid     (scl_res_valid),
+      .scl_res_ready     (scl_res_ready),
+      .scl_res_status    (scl_res_status),
+      .scl_res_found     (scl_res_found),
+      .scl_res_rnti_idx  (scl_res_rnti_idx),
+      .scl_res_metric    (scl_res_metric),
+      .scl_res_payload   (scl_res_payload),
+      .scl_abort_pulse   (scl_abort_pulse)
+  );
+
+  // ===========================================================================
+  // Rate recovery
+  // ===========================================================================
+  tmg_ratercv u_ratercv (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rr_start_valid    (rr_start_valid),
+      .rr_start_ready    (rr_start_ready),
+      .rr_start_slot     (rr_start_slot),
+      .rr_start_in_addr  (rr_start_in_addr),
+      .rr_start_link     (rr_start_link),
+      .rr_start_link_addr(rr_start_link_addr),
+      .rr_start_e        (rr_start_e),
+      .rr_start_log2n    (rr_start_log2n),
+      .rr_start_k        (rr_start_k),
+      .rr_done_valid     (rr_done_valid),
+      .rr_done_ready     (rr_done_ready),
+      .rr_done_slot      (rr_done_slot),
+      .rr_done_err       (rr_done_err),
+      .rr_done_all_zero  (rr_done_all_zero),
+      .llr_rd_req_valid  (llr_rd_req_valid),
+      .llr_rd_req_ready  (llr_rd_req_ready),
+      .llr_rd_req_addr   (llr_rd_req_addr),
+      .llr_rd_req_bytes  (llr_rd_req_bytes),
+      .llr_rd_rsp_valid  (llr_rd_rsp_valid),
+      .llr_rd_rsp_ready  (llr_rd_rsp_ready),
+      .llr_rd_rsp_data   (llr_rd_rsp_data),
+      .llr_rd_rsp_last   (llr_rd_rsp_last),
+      .llr_rd_rsp_err    (llr_rd_rsp_err),
+      .st_wr_valid       (st_wr_valid),
+      .st_wr_ready       (st_wr_ready),
+      .st_wr_slot        (st_wr_slot),
+      .st_wr_row         (st_wr_row),
+      .st_wr_data        (st_wr_data)
+  );
+
+  // ===========================================================================
+  // Channel LLR store
+  // ===========================================================================
+  // Loader 1 belongs to the BP engine, which is not part of this build.
+  assign ld_req_valid[LOADER_BP]                = 1'b0;
+  assign ld_req_slot[LOADER_BP*SLOT_W+:SLOT_W]  = {SLOT_W{1'b0}};
+  assign ld_req_row[LOADER_BP*ROW_W+:ROW_W]     = {ROW_W{1'b0}};
+
+  tmg_llr_store u_llr_store (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .st_wr_valid            (st_wr_valid),
+      .st_wr_ready            (st_wr_ready),
+      .st_wr_slot             (st_wr_slot),
+      .st_wr_row              (st_wr_row),
+      .st_wr_data             (st_wr_data),
+      .ld_req_valid           (ld_req_valid),
+      .ld_req_ready           (ld_req_ready),
+      .ld_req_slot            (ld_req_slot),
+      .ld_req_row             (ld_req_row),
+      .ld_rsp_valid           (ld_rsp_valid),
+      .ld_rsp_data            (ld_rsp_data),
+      .ld_rsp_corrected       (ld_rsp_corrected),
+      .ld_rsp_uncorrectable   (ld_rsp_uncorrectable),
+      .ecc_event_valid        (ecc_event_valid),
+      .ecc_event_uncorrectable(ecc_event_uncorrectable),
+      .ecc_event_addr         (ecc_event_addr),
+      .ecc_event_syndrome     (ecc_event_syndrome),
+      .ecc_inject             (ecc_inject)
+  );
+
+  // ===========================================================================
+  // Code construction
+  // ===========================================================================
+  tmg_codecon u_codecon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cc_req_valid (cc_req_valid),
+      .cc_req_ready (cc_req_ready),
+      .cc_req_target(cc_req_target),
+      .cc_req_type  (cc_req_type),
+      .cc_req_log2n (cc_req_log2n),
+      .cc_req_k     (cc_req_k),
+      .cc_req_e     (cc_req_e),
+      .tbl_valid    (tbl_valid),
+      .tbl_target   (tbl_target),
+      .tbl_sel      (tbl_sel),
+      .tbl_addr     (tbl_addr),
+      .tbl_data     (tbl_data),
+      .cc_done_pulse(cc_done_pulse)
+  );
+
+  // ===========================================================================
+  // SCL engine
+  // ===========================================================================
+  tmg_scl u_scl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tbl_valid           (tbl_valid & (tbl_target == 2'd0)),
+      .tbl_sel             (tbl_sel),
+      .tbl_addr            (tbl_addr),
+      .tbl_data            (tbl_data),
+      .next_free           (scl_next_free),
+      .job_valid           (scl_job_valid),
+      .job_ready           (scl_job_ready),
+      .job_slot            (scl_job_slot),
+      .job_list_log2       (scl_job_list_log2),
+      .job_log2n           (scl_job_log2n),
+      .job_k               (scl_job_k),
+      .job_type            (scl_job_type),
+      .job_rnti_cnt        (scl_job_rnti_cnt),
+      .job_rnti            (scl_job_rnti),
+      .ld_req_valid        (ld_req_valid[LOADER_SCL]),
+      .ld_req_ready        (ld_req_ready[LOADER_SCL]),
+      .ld_req_slot         (ld_req_slot[LOADER_SCL*SLOT_W+:SLOT_W]),
+      .ld_req_row          (ld_req_row[LOADER_SCL*ROW_W+:ROW_W]),
+      .ld_rsp_valid        (ld_rsp_valid[LOADER_SCL]),
+      .ld_rsp_data         (ld_rsp_data[LOADER_SCL*ROW_DATA_W+:ROW_DATA_W]),
+      .ld_rsp_corrected    (ld_rsp_corrected[LOADER_SCL]),
+      .ld_rsp_uncorrectable(ld_rsp_uncorrectable[LOADER_SCL]),
+      .res_valid           (scl_res_valid),
+      .res_ready           (scl_res_ready),
+      .res_status          (scl_res_status),
+      .res_found           (scl_res_found),
+      .res_rnti_idx        (scl_res_rnti_idx),
+      .res_metric          (scl_res_metric),
+      .res_payload         (scl_res_payload),
+      .abort_pulse         (scl_abort_pulse),
+      .internal_err_pulse  (scl_internal_err_pulse),
+      .busy                (scl_busy)
+  );
+
+endmodule
+
+`default_nettype wire
