@@ -26,15 +26,15 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 # ---------------------------------------------------------------------------
 # Synthesis
 # ---------------------------------------------------------------------------
-# $(call SYNTH_CMD,TOP,FILELIST,LIBERTY_FILES,SDC,NETLIST)
+# $(call SYNTH_CMD,TOP,FILELIST,LIBERTY_FILES,SDC,OUT_DIR)
+# Writes OUT_DIR/TOP.v with its area, timing and estimate reports and a
+# summary, and fails on negative setup slack or a missing report section.
 # The first Liberty file sets the time unit, so macro libraries go last.
-# --same-polarity keeps every register in its written sense for equivalence.
+# The script keeps every register in its written sense for equivalence.
 SYNTH_THREADS  ?= $(shell nproc)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_CMD = gatesyn --top $(1) $(foreach lib,$(3),--lib $(lib)) \
-            $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-            --sdc $(4) --same-polarity --threads $(SYNTH_THREADS) \
-            -o $(5) -f $(2)
+SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(4) $(5) $(SYNTH_THREADS) \
+            '$(SYNTH_DONT_USE)' $(3)
 
 # ---------------------------------------------------------------------------
 # Layout and equivalence
