@@ -148,6 +148,11 @@ Info       K entries         Entry j is the j-th information position in increas
 Constant   1 entry           24-bit initial parity accumulator
 =========  ================  =============================================================
 
+One write carries four 33-bit lanes, either frozen rows 4g to 4g + 3 of group g (one row in
+bits 15:0 of each lane) or info entries 4g to 4g + 3, and the constant goes in bits 23:0 of
+lane 0. Rows at or past N/16 and entries at or past K are ignored by the engine, so N = 512
+and K = 164 take N/64 + ceil(K/4) + 1 = 50 writes.
+
 An info entry has 33 bits: bit 32 ``IS_CRC``, bits 31:24 ``INDEX`` and bits 23:0
 ``COLUMN``. The DL input-bit interleaver of TS 38.212 section 5.3.1.1 (I_IL = 1, used for
 DCI and PBCH) places bit c_PI(j) at information position j. When PI(j) < A the entry
@@ -332,10 +337,11 @@ and uncorrectable flags.
 
 The scheduler asks code construction for a target engine's tables when that engine's
 next-job buffer is free. Code construction writes the tables through one write port (target,
-table select, address, 33 data bits) and signals done. The scheduler then offers the job to the
-engine (slot, list size, log2 N, K, type, RNTI count and RNTIs) only when the job's slot is
-full. Accepting the job swaps the engine's next and active table sets. The engine returns one
-result per accepted job (status, found, RNTI index, metric, payload), including an aborted one.
+table select, group address, four 33-bit lanes) and signals done. The scheduler then offers
+the job to the engine (slot, list size, log2 N, K, type, RNTI count and RNTIs) only when the
+job's slot is full. Accepting the job swaps the engine's next and active table sets. The
+engine returns one result per accepted job (status, found, RNTI index, metric, payload),
+including an aborted one.
 
 10. Budgets
 ===========

@@ -237,6 +237,11 @@ The code-construction unit's ports are given in the following listing.
    output [TBL_DATA_W-1:0]  tbl_data
    output                   cc_done_pulse
 
+A table write carries ``TBL_LANES`` (4) lanes of ``TBL_ENTRY_W`` (33) bits, and ``tbl_addr``
+is the group g. A ``TBL_FROZEN`` write holds frozen rows 4g to 4g + 3 in bits 15:0 of lanes
+0 to 3, a ``TBL_INFO`` write holds info entries 4g to 4g + 3 in lanes 0 to 3, and a
+``TBL_CONST`` write holds the constant in bits 23:0 of lane 0.
+
 9. tmg_scl
 ==========
 
@@ -256,6 +261,9 @@ The SCL engine's ports are given in the following listing.
    input                    abort_pulse
    output                   internal_err_pulse
    output                   busy
+
+The engine ignores the lanes of rows at or past N/16 and of info entries at or past K,
+whatever they hold, and the order of the table writes is free.
 
 10. tmg_sorter
 ==============

@@ -23,8 +23,8 @@ module tmg_codecon (
 
   `include "tmg_defs.vh"
 
-  localparam integer MASK_ROW_W = 5;
-  localparam integer ROW_COUNT_W = 6;
+  localparam integer GROUP_W = 3;
+  localparam integer GROUP_COUNT_W = 4;
   localparam integer STEP_W = 8;
   localparam integer STEPS_PER_CYCLE = 8;
   localparam [CRC24_W-1:0] CRC24C_TAPS = 24'hB2B117;
@@ -53,7 +53,7 @@ module tmg_codecon (
   output reg [TBL_DATA_W-1:0] tbl_data;
   output reg cc_done_pulse;
 
-  integer                   step;
+  integer                     step;
 
   // ===========================================================================
   // Request
@@ -61,10 +61,10 @@ module tmg_codecon (
   // Only decode tables are built here. The UCI encoder's tables (PC bits,
   // CRC11 and CRC6 columns, no input interleaver, N up to 1024) join as a
   // further table source beside the info generator.
-  reg                       busy_reg;
-  reg     [            1:0] target_reg;
-  reg     [ROW_COUNT_W-1:0] row_total_reg;
-  wire                      accept;
+  reg                         busy_reg;
+  reg     [              1:0] target_reg;
+  reg     [GROUP_COUNT_W-1:0] group_total_reg;
+  wire                        accept;
 
   // Gated by rst_n, because the registers see the reset one cycle late
   assign cc_req_ready = rst_n && !busy_reg;
@@ -72,32 +72,37 @@ module tmg_codecon (
 
   always @(posedge clk) begin
     if (accept) begin
-      target_reg    <= cc_req_target;
-      row_total_reg <= {{(ROW_COUNT_W - 1) {1'b0}}, 1'b1} << (cc_req_log2n - 4'd4);
+      target_reg <= cc_req_target;
+      // N/64 groups of four frozen rows, and one for N = 32
+      if (cc_req_log2n > 4'd6) begin
+        group_total_reg <= {{(GROUP_COUNT_W - 1) {1'b0}}, 1'b1} << (cc_req_log2n - 4'd6);
+      end else begin
+        group_total_reg <= {{(GROUP_COUNT_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
   // ===========================================================================
   // Table sources
   // ===========================================================================
-  wire                   frozen_done;
-  wire [   ROW_LLRS-1:0] frozen_row;
-  reg  [ROW_COUNT_W-1:0] rows_written_reg;
-  wire                   info_done;
-  wire                   info_valid;
-  wire [ TBL_ADDR_W-1:0] info_index;
-  wire [ TBL_DATA_W-1:0] info_data;
+  wire                          frozen_done;
+  wire [TBL_LANES*ROW_LLRS-1:0] frozen_group;
+  reg  [     GROUP_COUNT_W-1:0] groups_written_reg;
+  wire                          info_done;
+  wire                          info_valid;
+  wire [        TBL_ADDR_W-1:0] info_group;
+  wire [        TBL_DATA_W-1:0] info_data;
 
   tmg_codecon_frozen u_frozen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (accept),
-      .start_log2n(cc_req_log2n),
-      .start_k    (cc_req_k),
-      .start_e    (cc_req_e),
-      .done       (frozen_done),
-      .row        (rows_written_reg[MASK_ROW_W-1:0]),
-      .row_frozen (frozen_row)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (accept),
+      .start_log2n (cc_req_log2n),
+      .start_k     (cc_req_k),
+      .start_e     (cc_req_e),
+      .done        (frozen_done),
+      .group       (groups_written_reg[GROUP_W-1:0]),
+      .group_frozen(frozen_group)
   );
 
   tmg_codecon_info u_info (
@@ -107,7 +112,7 @@ module tmg_codecon (
       .start_k    (cc_req_k),
       .done       (info_done),
       .entry_valid(info_valid),
-      .entry_index(info_index),
+      .entry_group(info_group),
       .entry_data (info_data)
   );
 
@@ -152,8 +157,8 @@ module tmg_codecon (
   // ===========================================================================
   // Write port
   // ===========================================================================
-  // Info entries take the port whenever one is ready, because their
-  // generator has no back-pressure. The constant and the frozen rows fill the
+  // Info words take the port whenever one is ready, because their generator
+  // has no back-pressure. The constant and the frozen groups fill the
   // remaining cycles, so the order of writes is free.
   reg  constant_written_reg;
   wire write_info;
@@ -165,9 +170,9 @@ module tmg_codecon (
   assign write_constant = busy_reg && !write_info && !constant_written_reg
                        && (steps_reg == {STEP_W{1'b0}});
   assign write_frozen = busy_reg && !write_info && !write_constant && frozen_done
-                     && (rows_written_reg != row_total_reg);
+                     && (groups_written_reg != group_total_reg);
   assign all_written = info_done && frozen_done && constant_written_reg
-                    && (rows_written_reg == row_total_reg);
+                    && (groups_written_reg == group_total_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -194,17 +199,29 @@ module tmg_codecon (
 
   always @(posedge clk) begin
     if (accept) begin
-      rows_written_reg <= {ROW_COUNT_W{1'b0}};
+      groups_written_reg <= {GROUP_COUNT_W{1'b0}};
     end else if (write_frozen) begin
-      rows_written_reg <= rows_written_reg + 1'b1;
+      groups_written_reg <= groups_written_reg + 1'b1;
     end
   end
+
+  // Frozen rows in the low 16 bits of each lane
+  wire [TBL_DATA_W-1:0] frozen_data;
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < TBL_LANES; lane = lane + 1) begin : g_frozen_lane
+      assign frozen_data[lane*TBL_ENTRY_W+:TBL_ENTRY_W] = {
+        {(TBL_ENTRY_W - ROW_LLRS) {1'b0}}, frozen_group[lane*ROW_LLRS+:ROW_LLRS]
+      };
+    end
+  endgenerate
 
   always @(posedge clk) begin
     tbl_target <= target_reg;
     if (write_info) begin
       tbl_sel  <= SEL_INFO;
-      tbl_addr <= info_index;
+      tbl_addr <= info_group;
       tbl_data <= info_data;
     end else if (write_constant) begin
       tbl_sel  <= SEL_CONST;
@@ -212,8 +229,8 @@ module tmg_codecon (
       tbl_data <= {{(TBL_DATA_W - CRC24_W) {1'b0}}, constant_column};
     end else begin
       tbl_sel  <= SEL_FROZEN;
-      tbl_addr <= {{(TBL_ADDR_W - ROW_COUNT_W) {1'b0}}, rows_written_reg};
-      tbl_data <= {{(TBL_DATA_W - ROW_LLRS) {1'b0}}, frozen_row};
+      tbl_addr <= {{(TBL_ADDR_W - GROUP_COUNT_W) {1'b0}}, groups_written_reg};
+      tbl_data <= frozen_data;
     end
   end
 

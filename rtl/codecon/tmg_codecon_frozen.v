@@ -11,8 +11,8 @@ module tmg_codecon_frozen (
     start_k,
     start_e,
     done,
-    row,
-    row_frozen
+    group,
+    group_frozen
 );
 
   `include "tmg_defs.vh"
@@ -25,7 +25,7 @@ module tmg_codecon_frozen (
   localparam integer N_W = 11;
   localparam integer COUNT_W = 5;
   localparam integer MASK_W = NMAX_DEC;
-  localparam integer MASK_ROW_W = 5;
+  localparam integer GROUP_W = 3;
   localparam integer INDEX_W = 9;
   localparam [SHIFT_W-1:0] SHIFT_BASE = LOG2N_MIN[SHIFT_W-1:0];
   localparam [K_W-1:0] LANES_WIDE = LANES[K_W-1:0];
@@ -39,8 +39,8 @@ module tmg_codecon_frozen (
   input wire [E_W-1:0] start_e;
 
   output wire done;
-  input wire [MASK_ROW_W-1:0] row;
-  output wire [ROW_LLRS-1:0] row_frozen;
+  input wire [GROUP_W-1:0] group;
+  output wire [TBL_LANES*ROW_LLRS-1:0] group_frozen;
 
   integer               lane;
 
@@ -376,7 +376,7 @@ module tmg_codecon_frozen (
                 && !qualify_valid_reg && !rank_valid_reg && (select_info_reg == {LANES{1'b0}});
   assign done = done_reg;
 
-  assign row_frozen = ~info_mask_reg[row*ROW_LLRS+:ROW_LLRS];
+  assign group_frozen = ~info_mask_reg[group*TBL_LANES*ROW_LLRS+:TBL_LANES*ROW_LLRS];
 
 endmodule
 

@@ -318,12 +318,14 @@ localparam integer RESULT_W         = 209;
 // ===========================================================================
 // Code tables (code construction to engines)
 // ===========================================================================
-localparam [1:0]   TBL_FROZEN       = 2'd0;   // 16-bit row of the frozen mask
-localparam [1:0]   TBL_INFO         = 2'd1;   // one info-table entry
-localparam [1:0]   TBL_CONST        = 2'd2;   // leading-ones constant
+localparam [1:0]   TBL_FROZEN       = 2'd0;   // four 16-bit rows of the frozen mask
+localparam [1:0]   TBL_INFO         = 2'd1;   // four info-table entries
+localparam [1:0]   TBL_CONST        = 2'd2;   // leading-ones constant in lane 0
 localparam integer TBL_SEL_W        = 2;
-localparam integer TBL_ADDR_W       = 8;
-localparam integer TBL_DATA_W       = 33;
+localparam integer TBL_ADDR_W       = 8;      // group of four lanes
+localparam integer TBL_LANES        = 4;
+localparam integer TBL_ENTRY_W      = 33;
+localparam integer TBL_DATA_W       = TBL_LANES * TBL_ENTRY_W;
 localparam integer INFO_COL_LSB     = 0;      // 24-bit CRC column
 localparam integer INFO_INDEX_LSB   = 24;     // 8-bit payload or CRC-bit index
 localparam integer INFO_IS_CRC_BIT  = 32;

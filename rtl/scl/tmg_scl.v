@@ -239,31 +239,31 @@ module tmg_scl (
   // ===========================================================================
   // Tables and plan
   // ===========================================================================
-  wire [    NMAX_DEC-1:0] frozen;
-  wire [     CRC24_W-1:0] constant;
-  wire [             7:0] info_rd_base;
-  wire [4*TBL_DATA_W-1:0] info_rd_data;
-  wire [     A_MAX*8-1:0] inverse_payload;
-  wire [   CRC24_W*8-1:0] inverse_parity;
-  wire                    plan_valid;
-  wire                    plan_ready;
-  wire [             1:0] plan_kind;
-  wire [     LEVEL_W-1:0] plan_level;
-  wire [             8:0] plan_start;
-  wire [             7:0] plan_base;
-  wire [             5:0] plan_count;
-  wire                    plan_last;
-  wire                    head_valid;
-  wire                    head_filled;
-  wire [             1:0] head_kind;
-  wire [     LEVEL_W-1:0] head_level;
-  wire [             8:0] head_start;
-  wire [             7:0] head_base;
-  wire [             5:0] head_count;
-  wire                    head_last;
-  wire [FAST*ENTRY_W-1:0] head_entries;
-  wire                    head_release;
-  wire                    head_release_rate0;
+  wire [     NMAX_DEC-1:0] frozen;
+  wire [      CRC24_W-1:0] constant;
+  wire [              7:0] info_rd_base;
+  wire [4*TBL_ENTRY_W-1:0] info_rd_data;
+  wire [      A_MAX*8-1:0] inverse_payload;
+  wire [    CRC24_W*8-1:0] inverse_parity;
+  wire                     plan_valid;
+  wire                     plan_ready;
+  wire [              1:0] plan_kind;
+  wire [      LEVEL_W-1:0] plan_level;
+  wire [              8:0] plan_start;
+  wire [              7:0] plan_base;
+  wire [              5:0] plan_count;
+  wire                     plan_last;
+  wire                     head_valid;
+  wire                     head_filled;
+  wire [              1:0] head_kind;
+  wire [      LEVEL_W-1:0] head_level;
+  wire [              8:0] head_start;
+  wire [              7:0] head_base;
+  wire [              5:0] head_count;
+  wire                     head_last;
+  wire [ FAST*ENTRY_W-1:0] head_entries;
+  wire                     head_release;
+  wire                     head_release_rate0;
 
   tmg_scl_tables u_tables (
       .clk            (clk),
@@ -307,7 +307,7 @@ module tmg_scl (
       .FAST   (FAST),
       .SLOT_W (ENTRY_W),
       .READS  (4),
-      .DATA_W (TBL_DATA_W),
+      .DATA_W (TBL_ENTRY_W),
       .RNTI_W (RNTI_W)
   ) u_prefetch (
       .clk         (clk),

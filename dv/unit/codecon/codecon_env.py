@@ -21,6 +21,9 @@ TBL_INFO = 1
 TBL_CONST = 2
 PARITY_BITS = 24
 BUILD_LIMIT = 240
+TBL_LANES = 4
+TBL_ENTRY_W = 33
+ROW_BITS = 16
 
 
 @dataclass
@@ -134,12 +137,22 @@ class Bench:
             address = int(dut.tbl_addr.value)
             data = int(dut.tbl_data.value)
             assert int(dut.tbl_target.value) == self.open_build.request.target
+            request = self.open_build.request
             if select == TBL_FROZEN:
-                assert address not in self.open_build.frozen, f"frozen row {address} written twice"
-                self.open_build.frozen[address] = data
+                for lane, word in enumerate(lanes(data)):
+                    row = TBL_LANES * address + lane
+                    if row >= request.n // ROW_BITS:
+                        continue
+                    assert row not in self.open_build.frozen, f"frozen row {row} written twice"
+                    assert word >> ROW_BITS == 0, f"frozen row {row} has high bits {word:09x}"
+                    self.open_build.frozen[row] = word
             elif select == TBL_INFO:
-                assert address not in self.open_build.info, f"info entry {address} written twice"
-                self.open_build.info[address] = data
+                for lane, word in enumerate(lanes(data)):
+                    entry = TBL_LANES * address + lane
+                    if entry >= request.k:
+                        continue
+                    assert entry not in self.open_build.info, f"info entry {entry} written twice"
+                    self.open_build.info[entry] = word
             elif select == TBL_CONST:
                 assert address == 0
                 self.open_build.constant.append(data)
@@ -167,6 +180,12 @@ class Bench:
         """Holds rst_n low for the given number of cycles from the next one."""
         self.reset_cycles = cycles + 1
         self.open_build = None
+
+
+def lanes(data):
+    """The four 33-bit lanes of one table write, lane 0 first."""
+    mask = (1 << TBL_ENTRY_W) - 1
+    return [(data >> (TBL_ENTRY_W * lane)) & mask for lane in range(TBL_LANES)]
 
 
 # ---------------------------------------------------------------------------

@@ -25,6 +25,8 @@ RNTIS = 4
 TBL_FROZEN = 0
 TBL_INFO = 1
 TBL_CONST = 2
+TBL_LANES = 4
+TBL_ENTRY_W = 33
 ST_OK = 0x00
 ST_NOT_FOUND = 0x01
 ST_ERR_ECC = 0x30
@@ -249,8 +251,24 @@ class SclBench:
             self.cycle += 1
 
     # tables ----------------------------------------------------------------
+    def pack_lanes(self, entries):
+        """Four entries to a write. Lanes past the table's end carry random
+        bits, which the engine must ignore."""
+        words = []
+        for group in range(-(-len(entries) // TBL_LANES)):
+            data = 0
+            for lane in range(TBL_LANES):
+                index = TBL_LANES * group + lane
+                if index < len(entries):
+                    value = entries[index]
+                else:
+                    value = int(self.rng.integers(0, 1 << TBL_ENTRY_W))
+                data |= value << (TBL_ENTRY_W * lane)
+            words.append(data)
+        return words
+
     async def write_tables(self, tables, at_once=False):
-        """Writes one table word a cycle, after next_free, or from the current
+        """Writes one table group a cycle, after next_free, or from the current
         falling edge on when at_once is set."""
         dut = self.dut
         while not at_once:
@@ -258,8 +276,8 @@ class SclBench:
             await ReadOnly()
             if dut.next_free.value == 1:
                 break
-        words = [(TBL_FROZEN, r, v) for r, v in enumerate(tables.frozen_rows())]
-        words += [(TBL_INFO, j, v) for j, v in enumerate(tables.info_words())]
+        words = [(TBL_FROZEN, g, v) for g, v in enumerate(self.pack_lanes(tables.frozen_rows()))]
+        words += [(TBL_INFO, g, v) for g, v in enumerate(self.pack_lanes(tables.info_words()))]
         words += [(TBL_CONST, 0, tables.constant)]
         self.rng.shuffle(words)
         for number, (sel, address, data) in enumerate(words):

@@ -1,0 +1,61 @@
+# ---------------------------------------------------------------------------
+# signoff.tcl : routed layout figures after the final report
+# ---------------------------------------------------------------------------
+# Runs as POST_FINAL_REPORT_TCL, with the routed design and its extracted
+# parasitics loaded. Each line of signoff.txt holds one name and one number.
+
+set figures {}
+
+# ===========================================================================
+# Setup and hold per corner
+# ===========================================================================
+foreach corner $::env(CORNERS) {
+  lappend figures [format "setup_slack_%s %.2f" $corner [worst_slack -max -corner $corner]]
+  lappend figures [format "hold_slack_%s %.2f" $corner [worst_slack -min -corner $corner]]
+}
+
+# ===========================================================================
+# Signal nets without wires
+# ===========================================================================
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+lappend figures "unrouted_nets $unrouted"
+
+# ===========================================================================
+# Violations left by the detailed router
+# ===========================================================================
+# The router writes its last violations into the DRC report, where an empty
+# file means none, and counts them in the metrics of its step. The larger
+# count stands, and with neither source the figure is left out.
+set violations {}
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set channel [open $drc_file r]
+  lappend violations [regexp -all -line {^\s*violation type} [read $channel]]
+  close $channel
+}
+set metrics_file $::env(LOG_DIR)/5_2_route.json
+if {[file exists $metrics_file]} {
+  set channel [open $metrics_file r]
+  if {[regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} [read $channel] -> count]} {
+    lappend violations $count
+  }
+  close $channel
+}
+if {[llength $violations] > 0} {
+  lappend figures "router_violations [tcl::mathfunc::max {*}$violations]"
+}
+
+set channel [open $::env(REPORTS_DIR)/signoff.txt w]
+puts $channel [join $figures "\n"]
+close $channel
