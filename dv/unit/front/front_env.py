@@ -421,6 +421,7 @@ class Scheduler:
         self.hold = False
         self.released = 0
         self.manual = False
+        self.ready_waits_for_valid = False
         self.cycle = 0
         self.job_ready = 0
         self.res_valid = 0
@@ -445,8 +446,10 @@ class Scheduler:
             await FallingEdge(dut.clk)
             in_reset = not read(dut.rst_n)
             took_job = gave = False
+            job_offered = False
             if not in_reset:
-                took_job = read(dut.job_valid) and self.job_ready
+                job_offered = read(dut.job_valid)
+                took_job = job_offered and self.job_ready
                 if took_job:
                     job = unpack(read(dut.job_data), JOB_FIELDS)
                 gave = self.res_valid and read(dut.res_ready)
@@ -494,4 +497,7 @@ class Scheduler:
             dut.res_valid.value = self.res_valid
             dut.res_data.value = pack(self.current[0], RESULT_FIELDS) if self.current else 0
             self.job_ready = int(self.rng.random() < self.ready_rate)
+            if self.ready_waits_for_valid:
+                # A sink may hold ready low until it sees valid
+                self.job_ready = int(self.job_ready and job_offered and not took_job)
             dut.job_ready.value = self.job_ready

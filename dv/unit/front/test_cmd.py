@@ -465,6 +465,32 @@ async def test_results_out_of_order(dut):
 
 
 @cocotb.test()
+async def test_ready_waits_for_valid(dut):
+    """A scheduler that raises job_ready only after it has seen job_valid
+    still receives every accepted job, so the job output register fills
+    without waiting for ready."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 200000, SEED + 9, sizes=(16, 8, 32), scheduler_delay=(1, 20))
+    scheduler.ready_waits_for_valid = True
+    source = Source(rng)
+    await firmware.setup()
+
+    posted = 0
+    while posted < 60:
+        ring = HP if rng.random() < 0.6 else NP
+        count = rng.randint(1, 4)
+        make = source.dci if ring == HP else source.pbch
+        await firmware.post(ring, [make() for _ in range(count)])
+        posted += count
+        await cycles(dut, rng.randint(0, 10))
+
+    await firmware.wait_records(posted)
+    check_records(firmware, scheduler)
+    assert len(scheduler.jobs) == posted
+    watchdog.check()
+
+
+@cocotb.test()
 async def test_completion_ring_full(dut):
     """With the completion ring full the writer waits and reports CQ_FULL,
     fetch stops at the reorder buffer's depth, nothing is lost, and a new
