@@ -3,6 +3,7 @@
 # ---------------------------------------------------------------------------
 
 include tools/tools.mk
+-include dv/verif.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
@@ -40,13 +41,14 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test model-test bler bler-short elab mutants mutants-ci ci no-builds FORCE
+.PHONY: help lint test model-test scl-latency bler bler-short elab mutants mutants-ci ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
 	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200)"
 	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
 	@echo "bler-short  the same with fewer codewords (run by ci)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -90,6 +92,15 @@ mutants:
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --units-file dv/mutants/ci_units.txt
+
+# ---------------------------------------------------------------------------
+# SCL latency
+# ---------------------------------------------------------------------------
+# The unit run counts from the job offer, which follows the last LLR stored,
+# to the result, and fails above 1,200 cycles.
+scl-latency:
+	$(PYTHON) dv/run_tests.py scl_latency
+	@grep -h "SCL latency" build/runs/scl_latency/run.log | sed 's/.*SCL latency/SCL latency/'
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
@@ -167,3 +178,30 @@ synth-%: syn-libraries FORCE
 	  { grep -i 'error\|negative\|missing' $(SYN)/$*/synth.log >&2; \
 	    cat $(SYN)/$*/$*.summary.txt 2>/dev/null; exit 1; }
 	@cat $(SYN)/$*/$*.summary.txt
+
+# Layout of one top (PNR_TOP, tmg_top by default) from its synthesized
+# netlist, with the flow scripts of FLOW_HOME and the router of tools/.
+PNR_TOP     ?= tmg_top
+PNR_DIR      = $(SYN)/pnr/$(PNR_TOP)
+PNR_CORNERS := WC BC
+PNR_SIGNOFF  = $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/signoff.txt
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
+           NETLIST=$(abspath $(SYN)/$(PNR_TOP)/$(PNR_TOP).v) \
+           WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS)
+
+pnr: synth-$(PNR_TOP)
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo "layout of $(PNR_TOP) into $(PNR_DIR)"
+	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log >&2; exit 1; }
+	@cat $(PNR_SIGNOFF)
+	@awk -v needed="$(foreach corner,$(PNR_CORNERS),setup_slack_$(corner) hold_slack_$(corner)) unrouted_nets router_violations" \
+	  'BEGIN { count = split(needed, names, " ") } \
+	   { value[$$1] = $$2 } \
+	   END { for (item = 1; item <= count; item++) { \
+	           name = names[item]; \
+	           if (!(name in value)) { print "error: no figure " name > "/dev/stderr"; failed = 1 } \
+	           else if (name ~ /slack/ && value[name] < 0) { print "error: " name " is negative" > "/dev/stderr"; failed = 1 } \
+	           else if (name !~ /slack/ && value[name] != 0) { print "error: " name " is not zero" > "/dev/stderr"; failed = 1 } } \
+	         exit failed }' $(PNR_SIGNOFF)
