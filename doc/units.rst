@@ -156,6 +156,7 @@ The scheduler's ports are given in the following listing.
    input                    cc_done_pulse
    // SCL engine
    input                    scl_next_free
+   output                   scl_next_discard_pulse  // drop the next table set
    output                   scl_job_valid
    input                    scl_job_ready
    output [SLOT_W-1:0]      scl_job_slot
@@ -254,6 +255,7 @@ The SCL engine's ports are given in the following listing.
    input  [TBL_ADDR_W-1:0]  tbl_addr
    input  [TBL_DATA_W-1:0]  tbl_data
    output                   next_free        // the next table set may be written
+   input                    next_discard_pulse  // drop the next table set
    // job: the scl_job_* signals of tmg_bsched as job_*, directions reversed
    // store loader 0: ld_req_valid, ld_req_ready, ld_req_slot, ld_req_row,
    // ld_rsp_valid, ld_rsp_data, ld_rsp_corrected, ld_rsp_uncorrectable (one lane)

@@ -37,6 +37,7 @@ module tmg_bsched (
     cc_req_e,
     cc_done_pulse,
     scl_next_free,
+    scl_next_discard_pulse,
     scl_job_valid,
     scl_job_ready,
     scl_job_slot,
@@ -106,6 +107,7 @@ module tmg_bsched (
 
   // SCL engine
   input wire scl_next_free;
+  output wire scl_next_discard_pulse;
   output wire scl_job_valid;
   input wire scl_job_ready;
   output wire [SLOT_W-1:0] scl_job_slot;
@@ -397,6 +399,9 @@ module tmg_bsched (
 
   assign scl_fire = offer_reg && scl_job_ready;
   assign commit_cancel = commit_valid_reg && !offer_reg && ended_reg[commit_slot_reg] && built_reg;
+  // A cancelled build leaves its tables in the engine's next set, so the set
+  // is discarded and the guard covers the cycle in which next_free recovers.
+  assign scl_next_discard_pulse = commit_cancel;
   assign offer_set = commit_valid_reg && !offer_reg && built_reg && !ended_reg[commit_slot_reg]
                   && filled_reg[commit_slot_reg] && !ring_aborting[commit_slot_reg] && !run_valid_reg;
 
@@ -408,7 +413,7 @@ module tmg_bsched (
       swap_guard_reg   <= 1'b0;
       offer_reg        <= 1'b0;
     end else begin
-      swap_guard_reg <= scl_fire;
+      swap_guard_reg <= scl_fire || commit_cancel;
       if (commit_fire) begin
         commit_valid_reg <= 1'b1;
         cc_sent_reg      <= 1'b0;

@@ -11,6 +11,7 @@ module tmg_scl (
     tbl_addr,
     tbl_data,
     next_free,
+    next_discard_pulse,
     job_valid,
     job_ready,
     job_slot,
@@ -59,6 +60,7 @@ module tmg_scl (
   input wire [TBL_ADDR_W-1:0] tbl_addr;
   input wire [TBL_DATA_W-1:0] tbl_data;
   output wire next_free;
+  input wire next_discard_pulse;
 
   // Job
   input wire job_valid;
@@ -274,6 +276,7 @@ module tmg_scl (
       .tbl_data       (tbl_data),
       .next_free      (next_free),
       .swap           (accept),
+      .discard        (next_discard_pulse),
       .frozen         (frozen),
       .constant       (constant),
       .info_rd_base   (info_rd_base),

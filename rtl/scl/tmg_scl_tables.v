@@ -12,6 +12,7 @@ module tmg_scl_tables (
     tbl_data,
     next_free,
     swap,
+    discard,
     frozen,
     constant,
     info_rd_base,
@@ -32,6 +33,8 @@ module tmg_scl_tables (
   output wire next_free;
   // job accept swaps the sets
   input wire swap;
+  // a cancelled job's tables are dropped from the next set
+  input wire discard;
   // active set
   output wire [NMAX_DEC-1:0] frozen;
   output wire [CRC24_W-1:0] constant;
@@ -75,6 +78,8 @@ module tmg_scl_tables (
     end else begin
       if (swap) begin
         active_reg       <= !active_reg;
+        next_written_reg <= 1'b0;
+      end else if (discard) begin
         next_written_reg <= 1'b0;
       end else if (tbl_valid) begin
         next_written_reg <= 1'b1;
@@ -136,7 +141,7 @@ module tmg_scl_tables (
       integer                write_lane;
 
       assign selected = (write_set == set);
-      assign freed = swap && (active_reg == set);
+      assign freed = (swap && (active_reg == set)) || (discard && (write_set == set));
 
       always @(posedge clk) begin
         for (write_lane = 0; write_lane < TBL_LANES; write_lane = write_lane + 1) begin

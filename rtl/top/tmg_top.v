@@ -230,6 +230,7 @@ module tmg_top #(
   wire [  ROW_CHECK_W-1:0] ecc_event_syndrome;
 
   wire                     scl_next_free;
+  wire                     scl_next_discard_pulse;
   wire                     scl_job_valid;
   wire                     scl_job_ready;
   wire [       SLOT_W-1:0] scl_job_slot;
@@ -534,6 +535,7 @@ module tmg_top #(
       .cc_req_e          (cc_req_e),
       .cc_done_pulse     (cc_done_pulse),
       .scl_next_free     (scl_next_free),
+      .scl_next_discard_pulse(scl_next_discard_pulse),
       .scl_job_valid     (scl_job_valid),
       .scl_job_ready     (scl_job_ready),
       .scl_job_slot      (scl_job_slot),
@@ -652,6 +654,7 @@ module tmg_top #(
       .tbl_addr            (tbl_addr),
       .tbl_data            (tbl_data),
       .next_free           (scl_next_free),
+      .next_discard_pulse  (scl_next_discard_pulse),
       .job_valid           (scl_job_valid),
       .job_ready           (scl_job_ready),
       .job_slot            (scl_job_slot),

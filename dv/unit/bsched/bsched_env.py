@@ -225,6 +225,8 @@ class Bench:
         self.cc_done_at = -1
         self.cc_valid_since = -1
         self.tables_for = None
+        self.next_written = False
+        self.discards = 0
         self.next_free_low = 0
         self.engine_job = None
         self.engine_result_at = -1
@@ -343,7 +345,9 @@ class Bench:
             self.next_free_low -= 1
         elif rng.random() > self.next_free_rate:
             self.next_free_low = rng.randint(1, 12)
-        dut.scl_next_free.value = int(self.next_free_low == 0)
+        # The engine's next set stays full from the table writes until a job
+        # takes it or the scheduler discards it
+        dut.scl_next_free.value = int(self.next_free_low == 0 and not self.next_written)
         idle = self.engine_job is None
         dut.scl_job_ready.value = int(idle and rng.random() < 0.5)
         if self.engine_job is not None and self.engine_result is None and self.cycle >= self.engine_result_at:
@@ -436,6 +440,7 @@ class Bench:
                 assert value("cc_req_target") == 0, "tables for an engine other than SCL"
                 assert value("cc_req_type") == job.job_type
                 assert value("cc_req_log2n") == job.log2n and value("cc_req_k") == job.k
+                assert not self.next_written, "tables requested into a full next set"
                 self.commit(job, self.cc_valid_since - 1)
                 self.cc_open = job
                 self.cc_done_at = cycle + self.rng.choice(self.cc_latencies)
@@ -444,6 +449,15 @@ class Bench:
         if value("cc_done_pulse"):
             self.tables_for = self.cc_open
             self.cc_open = None
+            self.next_written = True
+
+        # Discard of a cancelled job's tables
+        if value("scl_next_discard_pulse"):
+            assert self.next_written, "discard of an empty next set"
+            assert self.tables_for is not None, "discard without tables"
+            self.tables_for = None
+            self.next_written = False
+            self.discards += 1
 
         # SCL job
         if value("scl_job_valid") and value("scl_job_ready"):
@@ -460,6 +474,7 @@ class Bench:
             for index, expected in enumerate(job.rntis):
                 assert (rnti >> (16 * index)) & 0xFFFF == expected
             self.tables_for = None
+            self.next_written = False
             self.engine_job = job
             self.engine_aborted = False
             self.engine_result = None

@@ -201,6 +201,7 @@ class SclBench:
         dut.ld_rsp_uncorrectable.value = 0
         dut.res_ready.value = 0
         dut.abort_pulse.value = 0
+        dut.next_discard_pulse.value = 0
         await reset(dut)
         cocotb.start_soon(self._store())
         cocotb.start_soon(self._monitor())
@@ -355,6 +356,7 @@ class SclBench:
         dut.job_valid.value = 0
         dut.res_ready.value = 0
         dut.abort_pulse.value = 0
+        dut.next_discard_pulse.value = 0
         self.current = None
         quiet = True
         for _ in range(cycles):

@@ -3,7 +3,7 @@
 # ---------------------------------------------------------------------------
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from scl_env import (ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, SclBench, check_job, coverage, dci_job, kill_job,
                      pbch_job, random_dci_job)
@@ -132,6 +132,36 @@ async def test_overlap(dut):
             jobs.append(random_dci_job(rng, list_size, snr_db=snr, name=f"dci{number}"))
     watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
     failures = await run_overlapped(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+@cocotb.test()
+async def test_discard_next(dut):
+    """Tables of a cancelled job are dropped from the next set: next_free
+    returns, and the job whose tables are written after it decodes as the
+    model says, whatever the dropped tables held."""
+    rng = np.random.default_rng(35)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, int(rng.choice([1, 2, 4, 8])), snr_db=None, name=f"dci{number}")
+            for number in range(6)]
+    dropped = [random_dci_job(rng, 8, snr_db=None, name=f"dropped{number}") for number in range(6)]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs) * 2)
+    failures = 0
+    for job, cancelled in zip(jobs, dropped):
+        await bench.write_tables(cancelled.tables)
+        await ReadOnly()
+        assert dut.next_free.value == 0, "next set free after its tables were written"
+        await FallingEdge(dut.clk)
+        dut.next_discard_pulse.value = 1
+        await FallingEdge(dut.clk)
+        dut.next_discard_pulse.value = 0
+        await ReadOnly()
+        assert dut.next_free.value == 1, "next set still full after the discard"
+        await bench.run(job)
+        if check_job(job, dut._log):
+            failures += 1
     watchdog.stop()
     assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
 
