@@ -555,4 +555,4 @@ layouts and status codes of this document as C macros.
 =================
 
 The current build and its known gaps are listed in the README. Registers of a unit that
-the build does not contain read their reset values and accept writes.
+the build does not contain keep the values written to them, and nothing reads them.
