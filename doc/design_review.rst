@@ -16,7 +16,7 @@ that covers it. A test named as planned does not exist yet; section 2 of the ver
 document lists it.
 
 2. Findings
-==========
+===========
 
 The findings are given in the following table. Severity is high for a false or lost result,
 medium for a hang or a missed bound, and low for a loss of performance. A covering test is
