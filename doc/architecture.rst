@@ -327,10 +327,12 @@ write clients are records and UCI output.
 --------------------------------------
 
 The scheduler starts rate recovery with a slot, the buffer addresses, E, log2 N, K and the
-link flag, and receives a done with the read status and the all-zero flag. Rate recovery writes
-store rows (slot, row, 96 data bits). Each engine loader reads rows (slot, row) and receives,
-``STORE_RD_LATENCY`` cycles after its request is accepted, the corrected data with corrected
-and uncorrectable flags.
+link flag, and receives a done with the read status and the all-zero flag. A start stays
+offered until it is taken, also when its job is aborted meanwhile, and a job's result leaves
+the scheduler only after the done of every start it was given, so no LLR read of a reported
+job is in flight. Rate recovery writes store rows (slot, row, 96 data bits). Each engine
+loader reads rows (slot, row) and receives, ``STORE_RD_LATENCY`` cycles after its request is
+accepted, the corrected data with corrected and uncorrectable flags.
 
 9.3 Code construction and engines
 ---------------------------------

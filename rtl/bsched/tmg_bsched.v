@@ -519,6 +519,9 @@ module tmg_bsched (
   // ===========================================================================
   // An engine result goes first. Other results leave from the lowest slot
   // whose job has ended and whose table build, if any, has finished.
+  // A job in rate recovery, or whose start is still offered, holds its result
+  // until the done, so no LLR read of a reported job is left in flight. An
+  // offer is never withdrawn, so an aborted job still reads its buffer.
   reg                        res_valid_reg;
   reg  [       RESULT_W-1:0] res_data_reg;
   reg  [          SLOTS-1:0] ended_ready;
@@ -535,9 +538,12 @@ module tmg_bsched (
   wire                       scl_dci;
 
   always @(*) begin
-    ended_ready = busy_reg & ended_reg & ~sent_reg;
+    ended_ready = busy_reg & ended_reg & ~sent_reg & ~fetch_reg;
     if (commit_valid_reg) begin
       ended_ready[commit_slot_reg] = 1'b0;
+    end
+    if (dispatch_valid_reg) begin
+      ended_ready[dispatch_slot_reg] = 1'b0;
     end
     ended_first = {SLOTS{1'b0}};
     for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin

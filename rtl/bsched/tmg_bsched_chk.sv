@@ -78,6 +78,10 @@ module tmg_bsched_chk (
   logic        commit_hp;
   logic [ 2:0] head_slot;
   logic [ 3:0] passes_now;
+  logic        slot_ring     [0:7];
+  logic [ 3:0] slot_rob      [0:7];
+  logic [ 7:0] res_match;
+  logic [ 7:0] offered;
 
   assign job_fire = job_valid && job_ready;
   assign res_fire = res_valid && res_ready;
@@ -96,6 +100,23 @@ module tmg_bsched_chk (
                    | (np_head[5] ? 3'd5 : 3'd0) | (np_head[6] ? 3'd6 : 3'd0)
                    | (np_head[7] ? 3'd7 : 3'd0);
   assign passes_now = passes[head_slot];
+  assign offered = rr_start_valid ? (8'd1 << rr_start_slot) : 8'd0;
+
+  // Slot of each job, read while the slot is owned
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 8; slot++) begin
+      if (job_fire && alloc_one_hot[slot]) begin
+        slot_ring[slot] <= job_ring;
+        slot_rob[slot]  <= job_rob;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < 8; slot++) begin
+      res_match[slot] = owned[slot] && (slot_ring[slot] == res_ring) && (slot_rob[slot] == res_rob);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,6 +258,16 @@ module tmg_bsched_chk (
 
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) res_fire |-> outstanding[res_ring][res_rob]);
+
+  // A job reports only when no LLR read of it can follow, so a drained ring
+  // has no read left in flight
+  a_result_after_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_fire |-> (res_match & (fetching | offered)) == 8'd0);
+
+  a_rr_start_unreported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rr_start_fire |-> outstanding[slot_ring[rr_start_slot]][slot_rob[rr_start_slot]]);
 
   a_result_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

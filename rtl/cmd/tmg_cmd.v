@@ -476,8 +476,10 @@ module tmg_cmd (
   assign event_pulse = event_reg;
   assign hp_busy     = rob_busy[0];
   assign np_busy     = rob_busy[1];
-  assign hp_drained  = drained_reg[0];
-  assign np_drained  = drained_reg[1];
+  // Mask the drained bits with the enables, so a STATUS read in the cycle
+  // after an enable write already sees them cleared
+  assign hp_drained  = drained_reg[0] && !hp_enable;
+  assign np_drained  = drained_reg[1] && !np_enable;
   assign hp_aborting = aborting_reg[0];
   assign np_aborting = aborting_reg[1];
   assign fatal       = halted;

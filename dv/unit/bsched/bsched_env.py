@@ -107,6 +107,7 @@ class Job:
     natural_cycle: int = -1
     abort_cycle: int = -1
     result: dict = None
+    result_cycle: int = -1
     pass_index: int = 0
     rr_done_cycle: int = -1
     passes_sure: int = 0
@@ -400,6 +401,7 @@ class Bench:
             slot = value("rr_start_slot")
             job = self.job_by_addr(value("rr_start_in_addr"))
             assert slot not in [entry[0] for entry in self.rr_active], f"slot {slot} fetched twice"
+            assert job.result is None, f"job {job.number} sent to rate recovery after its result"
             assert value("rr_start_e") == job.e and value("rr_start_k") == job.k
             assert value("rr_start_log2n") == job.log2n
             assert value("rr_start_link") == job.link
@@ -517,7 +519,8 @@ class Bench:
 
         # Results
         if value("res_valid") and value("res_ready"):
-            self.take_result(unpack(value("res_data"), Q_FIELDS), cycle)
+            offered = self.job_by_addr(value("rr_start_in_addr")) if value("rr_start_valid") else None
+            self.take_result(unpack(value("res_data"), Q_FIELDS), cycle, offered)
 
     def plain(self, status):
         return {"status": status, "found": 0, "rnti_idx": 0, "rnti": 0, "engine": ENG_NONE,
@@ -575,10 +578,15 @@ class Bench:
             raise AssertionError(f"normal job {job.number} committed ahead of high-priority "
                                  f"job {high_sure[0].number} after {job.passes_maybe} passes")
 
-    def take_result(self, result, cycle):
+    def take_result(self, result, cycle, offered=None):
         key = (result["ring"], result["rob"])
         assert key in self.outstanding, f"result for {key} without a job"
         job = self.outstanding.pop(key)
+        # LLR reads of a job in rate recovery, or offered to it, would outlive the record
+        in_rate_recovery = [entry for entry in self.rr_active + [self.rr_done_offer]
+                            if entry is not None and entry[1] is job]
+        assert not in_rate_recovery, f"job {job.number} reported while in rate recovery"
+        assert offered is not job, f"job {job.number} reported while offered to rate recovery"
         expected = job.expected()
         assert job.natural is not None or job.abort_cycle >= 0, f"job {job.number} result out of nothing"
         for name, value in expected.items():
@@ -588,6 +596,7 @@ class Bench:
         for name in ("follower", "bp_iters", "bp_class", "leader"):
             assert result[name] == 0, f"{name} is {result[name]}"
         job.result = result
+        job.result_cycle = cycle
         self.rob_free[job.ring].append(job.rob)
         self.completed.append(job)
 

@@ -149,6 +149,50 @@ async def test_abort_with_result_waiting(dut):
 
 
 @cocotb.test()
+async def test_abort_with_start_offered(dut):
+    """Abort while a job's start is offered to busy rate recovery: the offer
+    is taken, and the job reports ABORTED only after its done."""
+    bench = Bench(dut, seed=10, watchdog_cycles=60000, rr_ready_rate=1.0, rr_depth=1)
+    await bench.start()
+    rng = random.Random(10)
+    held = []
+    for trial in range(6):
+        first = 100 * trial
+        jobs = [make_job(rng, first + index, RING_HP, {"ok": 1}) for index in range(4)]
+        jobs += [make_job(rng, first + 10 + index, RING_NP, {"ok": 1}) for index in range(2)]
+        for job in jobs:
+            for step in job.passes:
+                step.rr_cycles = rng.choice([150, 300])
+            bench.add(job)
+
+        # a high-priority start offered while rate recovery is busy
+        def held_offer():
+            if not int(dut.rr_start_valid.value) or not bench.rr_active:
+                return None
+            job = bench.job_by_addr(int(dut.rr_start_in_addr.value))
+            busy_for = bench.rr_active[0][2] - bench.cycle
+            return job if job.ring == RING_HP and not job.dispatches and busy_for > 40 else None
+
+        while held_offer() is None:
+            await bench.step()
+        offered = held_offer()
+        for _ in range(rng.randint(0, 20)):
+            await bench.step()
+        assert not offered.dispatches, "the offer was taken before the abort"
+        bench.set_abort(RING_HP, True)
+        while any(job.ring == RING_HP for job in bench.outstanding.values()):
+            await bench.step()
+        bench.set_abort(RING_HP, False)
+        await bench.run()
+        assert offered.result["status"] == ST_ABORTED and offered.result["engine"] == 0
+        assert len(offered.dispatches) == 1 and offered.dispatches[0] > offered.abort_cycle
+        assert offered.result_cycle > offered.rr_done_cycle > offered.dispatches[0]
+        held.append(offered.result_cycle - offered.abort_cycle)
+    assert len(held) == 6
+    dut._log.info("cycles from abort to the offered job's result: %s", held)
+
+
+@cocotb.test()
 async def test_reset_under_traffic(dut):
     """Reset in mid-traffic with a job held on the bus, taken in the first cycle after it."""
     bench = Bench(dut, seed=7, watchdog_cycles=150000)

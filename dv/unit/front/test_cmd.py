@@ -600,8 +600,10 @@ async def test_abort_with_jobs_in_flight(dut):
     await apb.write(addr("IRQ_STATUS"), 0xFF)
     await firmware.setup_ring(HP)
     assert await firmware.ci(HP) == 0
+    # STATUS read in the cycle after the enable write
     await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
-    assert not await apb.read(addr("STATUS")) & STATUS_HP_DRAINED
+    status, _, _ = await apb.transfer(addr("STATUS"), False, setup_now=True)
+    assert not status & STATUS_HP_DRAINED, f"STATUS {status:#x} right after enabling"
     firmware.posted[HP] = firmware.posted[HP][:fetched_hp]
     await firmware.post(HP, [source.dci() for _ in range(6)])
     await firmware.wait_records(fetched_hp + 5 + 6)
