@@ -481,7 +481,7 @@ module tmg_scl (
   // ===========================================================================
   // Leaf units
   // ===========================================================================
-  wire [          PES-1:0] lane_mask;
+  wire [          PES-1:0] capture_mask;
   wire                     group_load;
   wire                     total_load;
   wire                     total_first;
@@ -516,7 +516,7 @@ module tmg_scl (
       .capture_last      (capture_last),
       .capture_extract   (capture_extract),
       .capture_update    (capture_update),
-      .lane_mask         (lane_mask),
+      .capture_mask      (capture_mask),
       .group_load        (group_load),
       .total_load        (total_load),
       .total_first       (total_first),
@@ -561,7 +561,7 @@ module tmg_scl (
           .clk               (clk),
           .capture           (capture),
           .capture_data      (captured),
-          .lane_mask         (lane_mask),
+          .capture_mask      (capture_mask),
           .group_load        (group_load),
           .total_load        (total_load),
           .total_first       (total_first),

@@ -14,7 +14,7 @@ module tmg_scl_leaf #(
     // capture of a step window that produced leaf LLRs
     input  wire                 capture,
     input  wire [PES*LLR_W-1:0] capture_data,
-    input  wire [      PES-1:0] lane_mask,
+    input  wire [      PES-1:0] capture_mask,
     // cost pipeline
     input  wire                 group_load,
     input  wire                 total_load,
@@ -47,17 +47,19 @@ module tmg_scl_leaf #(
   // Capture and hard decisions
   // ===========================================================================
   reg [PES*LLR_W-1:0] llr_reg;
+  reg [      PES-1:0] lane_mask_reg;
   genvar lane;
 
   always @(posedge clk) begin
     if (capture) begin
-      llr_reg <= capture_data;
+      llr_reg       <= capture_data;
+      lane_mask_reg <= capture_mask;
     end
   end
 
   generate
     for (lane = 0; lane < FAST; lane = lane + 1) begin : g_hard
-      assign hard[lane] = llr_reg[lane*LLR_W+LLR_W-1] && lane_mask[lane];
+      assign hard[lane] = llr_reg[lane*LLR_W+LLR_W-1] && lane_mask_reg[lane];
     end
   endgenerate
 
@@ -80,11 +82,11 @@ module tmg_scl_leaf #(
     for (index = 0; index < PES; index = index + 1) begin
       lane_llr = llr_reg[index*LLR_W+:LLR_W];
       negated  = -lane_llr;
-      if (lane_mask[index] && lane_llr[LLR_W-1]) begin
+      if (lane_mask_reg[index] && lane_llr[LLR_W-1]) begin
         zero_group[(index>>3)*GROUP_W+:GROUP_W] = zero_group[(index>>3)*GROUP_W+:GROUP_W] +
             {{(GROUP_W - LLR_W) {1'b0}}, negated};
       end
-      if (lane_mask[index] && !lane_llr[LLR_W-1]) begin
+      if (lane_mask_reg[index] && !lane_llr[LLR_W-1]) begin
         one_group[(index>>3)*GROUP_W+:GROUP_W] = one_group[(index>>3)*GROUP_W+:GROUP_W] +
             {{(GROUP_W - LLR_W) {1'b0}}, lane_llr};
       end

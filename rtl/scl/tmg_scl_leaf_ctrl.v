@@ -19,7 +19,7 @@ module tmg_scl_leaf_ctrl #(
     input  wire [        3:0] capture_extract,
     input  wire               capture_update,
     // to the leaf units
-    output wire [    PES-1:0] lane_mask,
+    output wire [    PES-1:0] capture_mask,
     output wire               group_load,
     output wire               total_load,
     output wire               total_first,
@@ -37,15 +37,11 @@ module tmg_scl_leaf_ctrl #(
   // ===========================================================================
   // Lanes of the captured leaf
   // ===========================================================================
-  reg [LEVEL_W-1:0] level_reg;
-
-  always @(posedge clk) begin
-    if (capture) begin
-      level_reg <= capture_level;
-    end
-  end
-
-  assign lane_mask = (level_reg >= 4'd6) ? {PES{1'b1}} : ~({PES{1'b1}} << (7'd1 << level_reg[2:0]));
+  // The mask is decoded from the level ahead of the capture, and each leaf
+  // unit registers it beside its LLRs, to keep the decode and its fan-out off
+  // the cost sums.
+  assign capture_mask = (capture_level >= 4'd6) ? {PES{1'b1}} :
+      ~({PES{1'b1}} << (7'd1 << capture_level[2:0]));
 
   // Positions past the leaf start out removed from the order
   assign order_init_removed = {FAST{1'b1}} << (6'd1 << capture_level[2:0]);

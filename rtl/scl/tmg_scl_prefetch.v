@@ -56,7 +56,7 @@ module tmg_scl_prefetch #(
   reg               filling_reg;
   reg  [       5:0] fill_index_reg;
   reg  [       5:0] fill_count_reg;
-  reg  [       7:0] fill_base_reg;
+  reg  [       7:0] fill_address_reg;
   wire              take;
   wire              fill_done;
 
@@ -92,15 +92,17 @@ module tmg_scl_prefetch #(
       desc_reg[write_pointer_reg] <= {
         leaf_kind, leaf_level, leaf_start, leaf_base, leaf_count, leaf_last
       };
-      fill_base_reg <= leaf_base;
+      fill_address_reg <= leaf_base;
       fill_count_reg <= leaf_count;
       fill_index_reg <= 6'd0;
     end else if (filling_reg) begin
-      fill_index_reg <= fill_index_reg + READS_STEP;
+      fill_address_reg <= fill_address_reg + {2'd0, READS_STEP};
+      fill_index_reg   <= fill_index_reg + READS_STEP;
     end
   end
 
-  assign info_rd_base = fill_base_reg + {2'd0, fill_index_reg};
+  // The read address keeps its own count to take an add off the table read
+  assign info_rd_base = fill_address_reg;
 
   // ===========================================================================
   // Entry buffers
