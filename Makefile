@@ -3,7 +3,7 @@
 # ---------------------------------------------------------------------------
 
 include tools/tools.mk
--include dv/verif.mk
+include dv/verif.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
@@ -54,6 +54,10 @@ help:
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
+	@echo "formal      SymbiYosys proofs of dv/formal"
+	@echo "coverage    line and branch coverage of the unit runs"
+	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
+	@echo "pnr         layout of one top (PNR_TOP=...) from one configuration"
 	@echo "ci          lint test elab mutants-ci bler-short"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
 

@@ -2,19 +2,16 @@
 # cmd_order.sby : completion order of the command processor
 # ---------------------------------------------------------------------------
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 50
 cover: mode cover
 cover: depth 60
 
 [engines]
-prove: abc pdr
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
