@@ -58,7 +58,7 @@ def test_registers():
     assert model.apb_write(0x068, 8) == 0
     assert model.apb_read(0x080) == (1, 0)
     model.apb_write(0x080, 2)
-    assert model.apb_read(0x080) == (1, 0)
+    assert model.apb_read(0x080) == (2, 0)
     model.apb_write(0x094, 0xFFFFFFFF, strb=0x1)
     assert model.apb_read(0x094) == (0x020FF, 0)
     model.apb_write(0x010, 0xFFF)

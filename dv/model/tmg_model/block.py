@@ -243,10 +243,11 @@ class BlockModel:
             self.irq_enable = (self.irq_enable & ~mask | data & mask) & IRQ_MASK
             return 0
         if address in UNIT_REGS:
-            reset, writable, unit = UNIT_REGS[address]
-            if unit in self.units:
-                old = self.unit_values[address]
-                self.unit_values[address] = (old & ~mask | data & mask) & writable
+            # Registers of a unit keep written values whether or not the
+            # build contains the unit (interface specification section 9)
+            _, writable, _ = UNIT_REGS[address]
+            old = self.unit_values[address]
+            self.unit_values[address] = (old & ~mask | data & mask) & writable
             return 0
         ring, offset = self._ring_at(address)
         if ring is None:
