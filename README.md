@@ -80,8 +80,8 @@ that produced it; targets are the specification's.
 | Same, E = 864 | at most 0.25 dB | -0.08 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the job offer (which follows the last LLR stored) to the result, SCL unit run | at most 1,200 cycles | 915 cycles | `make scl-latency` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 55 cycles | `make test SELECT=codecon_budget` |
-| Unit and top-level test runs | all pass | 223 tests in 41 runs pass; known-issue runs listed below | `make test` |
-| Mutants of the units in CI | every one caught, at most two waived | 26 killed, 1 proved equivalent, 2 waived (m11, m22, reasons in the table), of 28 drawn | `make mutants-ci` |
+| Unit and top-level test runs | all pass | 224 tests in 50 runs pass, plus 322 model self-checks; one known-issue run fails (listed below) | `make test` |
+| Mutants, 30 drawn across the units | every one caught, at most two waived | 27 killed, 1 proved equivalent (m12), 2 waived (m11, m22, reasons in the table) | `make mutants-ci` |
 | Formal: SCL pointer memory no-alias rule, 4 paths and 3 stages | proved | proved by k-induction (depth 8) | `make formal` |
 | Formal: completion order, one record per accepted descriptor, phase write after the body | proved | bounded proof to depth 50 passes | `make formal` |
 | Timing, synthesis of the whole top at the ASAP7 slow corner, 2,034 ps | no negative slack | +60.9 ps between registers, +37.0 ps by the layout estimate | `make synth` |
@@ -137,7 +137,7 @@ not yet built, or a weakness found by review, with its reason.
 - Synthesis reports that unreset DMA request registers can carry an unknown
   value into scheduler decisions, which matters for the gate-level run from X
   that is not yet done.
-- `make ci` takes about 17 minutes on 8 cores, above the 10-minute aim.
+- `make ci` takes about 14 minutes on 8 cores, above the 10-minute aim.
 - The per-path CRC tracker (`rtl/crc/tmg_crc_track.v`) has its own testbench
   but no bound checker, and its input timing (no valid strobe in the cycle
   after another) is stated only in its testbench.
