@@ -56,6 +56,9 @@ class RandomTraffic(TopTest):
                 count = rng.randint(1, 3)
                 await fw.submit(RING_NP, [self.random_pbch(rng) for _ in range(count)])
             submitted += count
+            if submitted // 25 != (submitted - count) // 25:
+                self.logger.info(f"{submitted} jobs submitted, {env.scoreboard.completed} records "
+                                 f"at cycle {env.monitor.cycle}")
             await env.cycles(rng.choice((0, 0, 50, 400, 1500)))
         await env.finish()
 
