@@ -273,9 +273,107 @@ found and counts an internal error.
 7. BP decoding
 ==============
 
-The BP pass, its scaled min-sum equations, round-trip schedule and termination classes
-follow the plan and the survey of belief-propagation decoding of polar codes. It is not
-part of the current build.
+The BP pass follows the scaled min-sum formulation of the survey of belief-propagation
+decoding of polar codes, on the factor graph of x = u G_N with G_N the n-fold Kronecker
+power of F = [[1, 0], [1, 1]] and no bit reversal. Every rule below is bit-exact, so the
+model and the RTL give the same messages, decisions and iteration counts.
+
+7.1 Factor graph and messages
+-----------------------------
+
+The graph has stages 1 to n + 1, with the u-positions at stage 1 and the code bits at stage
+n + 1. Stage s (1 to n) holds N/2 processing elements. The element of stage s for position i
+with bit s - 1 of i clear connects nodes (s, i) and (s, i + h), h = 2^(s - 1), on its left to
+nodes (s + 1, i) and (s + 1, i + h) on its right. Each node carries a leftward message L and
+a rightward message R, both 7-bit signed and saturated to +/-63 by ``sat``.
+
+The scaled check function is g(a, b) = sign(a) sign(b) ((min(|a|, |b|) * c + 8) >> 4), with
+c = ``BP_SCALE`` (1 to 16) of the descriptor. The rounding is on the magnitude, so a message
+of magnitude 1 survives any scale of 8/16 or more, and c = 16 gives plain min-sum. With a and b
+the left nodes and c, d the right nodes of one element, the four outputs are:
+
+===========  ===================================================
+Message      Rule
+===========  ===================================================
+L(s, i)      sat(g(L(s+1, i), L(s+1, i+h) + R(s, i+h)))
+L(s, i+h)    sat(g(R(s, i), L(s+1, i)) + L(s+1, i+h))
+R(s+1, i)    sat(g(R(s, i), L(s+1, i+h) + R(s, i+h)))
+R(s+1, i+h)  sat(g(R(s, i), L(s+1, i)) + R(s, i+h))
+===========  ===================================================
+
+The inner sums are formed at full width before the magnitude is taken, so their saturation
+does not matter. Stage n + 1 holds the channel: L(n+1, i) is the shifted channel LLR of
+position i and never changes. Stage 1 holds the prior: R(1, i) is +63 at a frozen position and
+0 at an information position and never changes. Every other message is 0 when the job starts.
+
+7.2 Input shift
+---------------
+
+The 6-bit channel LLR y of the store enters BP as sign(y) ((|y| + r) >> k), with k =
+``BP_SHIFT`` (0 to 2) and r = 2^(k - 1) for k > 0 and 0 for k = 0. The shift leaves headroom
+below the message limit, because clipped channel LLRs set the error floor. The rounding is
+symmetric, so a shift of 2 maps +/-1 to 0 and a shift of 1 keeps them. When every shifted
+LLR of the codeword is 0 the pass ends at once as a miss (``BP_ITERS`` 0, class not run) and
+the job goes to SCL, which loads the unshifted LLRs, because an all-zero input decodes to the
+all-zero codeword and that passes the PBCH CRC.
+
+7.3 Schedule
+------------
+
+One iteration is a leftward sweep that computes L at stage s from stage s + 1 for s = n down
+to 1, followed by a rightward sweep that computes R at stage s + 1 from stage s for s = 1 to
+n. The leftward sweep uses the R messages of the previous iteration (0 in the first), and the
+rightward sweep uses the L messages of the same iteration. The 128 processing elements are
+folded across stages: a stage takes one pass for N up to 256 and two for N = 512, and an
+iteration takes at most 2n (ceil(N/256) + 3) cycles.
+
+7.4 Decisions and checks
+------------------------
+
+At the end of iteration t the engine forms the hard decisions u_t(i) = 1 when L(1, i) < 0 at
+an information position (0 at a frozen position) and x_t(i) = 1 when L(n+1, i) + R(n+1, i) <
+0; a value of 0 decides 0. Three tests follow, in a checker that overlaps the next iteration:
+
+1. G-matrix test: u_t G_N equals x_t at every position.
+2. CRC test: with the info table of section 5.2, the parity p = constant XOR the columns of
+   the payload bits of u_t that are 1 is compared with the parity bits that u_t carries. PBCH
+   passes when all 24 agree. A DCI RNTI r (index 0 to ``RNTI_CNT`` - 1) passes when bits 0 to
+   7 agree and bit t of 8 to 23 agrees with p_t XOR RNTI_r[23 - t]. The test passes when some
+   RNTI passes, and the matched RNTI is the lowest passing index.
+3. Flip count f_t: the number of information positions where u_t differs from u_(t-1). For t
+   = 1 it is K.
+
+7.5 Termination
+---------------
+
+After the tests of iteration t the first rule of the following table that holds ends the
+pass. ``TERM`` is the descriptor's termination mode, and S, O and P are the registers
+``BP_STABLE``, ``BP_OSC`` and ``BP_NOPROG``; a threshold of 0 turns its rule off.
+
+============  =============================================================================
+Class         Condition at iteration t
+============  =============================================================================
+Resolved      G-matrix mode: both tests pass. CRC mode: the CRC test passes. Both mode:
+              both tests pass.
+Converged     G-matrix mode: the G-matrix test passes (the CRC test has failed). Any mode:
+              the stable count reaches S.
+Oscillation   The oscillation count reaches O.
+Unconverged   t equals ``BP_ITER``, or the no-progress count reaches P.
+============  =============================================================================
+
+The counts start at 0 with the job and are updated at every iteration before the rules are
+taken. The stable count is incremented when f_t = 0 and cleared otherwise. The oscillation
+count is incremented when t >= 3, f_t > 0 and u_t equals u_(t-2) on the information positions,
+and cleared otherwise. The no-progress count is cleared at t = 1 and whenever f_t is smaller
+than every earlier flip count of the job, and incremented otherwise. ``BP_ITERS`` is t.
+
+A resolved pass de-interleaves the payload of u_t by ``INDEX`` and sends it through the CRC
+unit's final check with the matched RNTI (section 6.7) before it is reported, so BP never
+reports a payload whose CRC fails; a final-check mismatch makes the pass a miss of class
+converged and counts an internal error. Every miss goes to the SCL queue of its ring with
+its class and iteration count, which its record reports. The BP watchdog counts cycles from
+the job's acceptance; when it reaches ``WDOG_BP`` the engine abandons the job, which goes to
+SCL with class watchdog and the iterations completed.
 
 8. Memories
 ===========

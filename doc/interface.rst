@@ -147,7 +147,8 @@ a level signal, registered, and low in reset.
 ----------------
 
 The registers are listed in the following table. Access types: RW read-write, RO
-read-only, W1C write 1 to clear, W1S write 1 to set (reads 0).
+read-only, W1C write 1 to clear, W1S write 1 to set (reads 0), WC read-only, cleared by any
+write.
 
 =========  ================  ======  ===========  ==========================================
 Address    Name              Access  Reset        Description
@@ -176,14 +177,15 @@ Address    Name              Access  Reset        Description
 0x084      ``BP_STABLE``     RW      2            ``STABLE_ITERS``, bits 5:0
 0x088      ``BP_OSC``        RW      2            ``OSC_REPEATS``, bits 5:0
 0x08C      ``BP_NOPROG``     RW      4            ``NO_PROGRESS_ITERS``, bits 5:0
-0x090      ``WDOG_BP``       RW      0x01000      BP watchdog limit in cycles, bits 19:0
+0x090      ``WDOG_BP``       RW      0x02000      BP watchdog limit in cycles, bits 19:0
 0x094      ``WDOG_SCL``      RW      0x02000      SCL watchdog limit in cycles, bits 19:0
-0x098      ``WDOG_UCI``      RW      0x04000      UCI watchdog limit in cycles, bits 19:0
-0x0A0      ``ECC_CORR``      RO      0            Corrected store errors, saturating 32-bit count
-0x0A4      ``ECC_UNCORR``    RO      0            Uncorrectable store errors, saturating count
-0x0A8      ``ECC_FIRST``     RO      0            First error: valid, slot, row, syndrome
-0x0AC      ``ECC_INJECT``    RW      0            Error injection into the store
-0x0B0      ``INTERNAL_ERR``  RO      0            Final CRC recheck mismatches, saturating
+0x098      ``WDOG_UCI``      RW      0x10000      UCI watchdog limit in cycles, bits 19:0
+0x0A0      ``ECC_CORR``      WC      0            Corrected errors, saturating 32-bit count
+0x0A4      ``ECC_UNCORR``    WC      0            Uncorrectable errors, saturating count
+0x0A8      ``ECC_FIRST``     RO      0            First error capture (section 3.7), bit 31 W1C
+0x0AC      ``ECC_INJECT``    RW      0            Error injection (section 3.7)
+0x0B0      ``INTERNAL_ERR``  WC      0            Final CRC recheck mismatches, saturating
+0x0B4      ``WDOG_EXP``      WC      0            Engine watchdog expiries, saturating
 =========  ================  ======  ===========  ==========================================
 
 Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
@@ -273,6 +275,55 @@ Writing ``BASE_LO``, ``BASE_HI`` or ``SIZE`` of a ring sets that ring's ``PI`` a
 phase to 1. These writes are accepted only while the ring is disabled or drained (for
 the completion ring, while both descriptor rings are disabled or drained and no record
 is pending); otherwise they raise ``PSLVERR`` and are ignored.
+
+3.6 BP settings and watchdogs
+-----------------------------
+
+``BP_SHIFT`` is the right shift of the channel LLRs on entry to BP, and ``BP_STABLE``,
+``BP_OSC`` and ``BP_NOPROG`` are the thresholds S, O and P of the termination rules. Their
+meaning is given in the architecture document, section 7, and a threshold of 0 turns its
+rule off. The engines sample these registers when they accept a job. Each watchdog counts
+the cycles of the job that its engine has accepted, and its reset value covers the longest
+legal job of that engine (for BP, 63 iterations at N = 512 and the load). A limit of 0 makes
+every job expire at once.
+
+3.7 Error unit
+--------------
+
+The error unit counts the SECDED results of the channel LLR store and the outcome cache,
+the final CRC recheck mismatches and the watchdog expiries. Each count saturates at
+0xFFFFFFFF and is cleared by a write of any value to its register (or by reset); an event in
+the cycle of the clearing write is counted after it. ``ECC_FIRST`` captures the first error
+after reset or after it was cleared, and a later error while it holds is only counted. Its
+fields are given in the following table.
+
+=====  ============  =================================================================
+Bits   Field         Description
+=====  ============  =================================================================
+31     ``VALID``     An error is captured; write 1 to clear the capture
+30     ``UNCORR``    The captured error was uncorrectable
+29:28  ``MEM``       0 channel LLR store, 1 outcome cache
+24:16  ``SYNDROME``  SECDED syndrome (store: bits 23:16)
+9:0    ``WHERE``     Store: slot in bits 7:5, row in bits 4:0. Cache: entry in bits 5:0
+=====  ============  =================================================================
+
+A follower whose final recheck fails counts an ``INTERNAL_ERR`` and a cache event of
+``ECC_UNCORR``. ``ECC_INJECT`` flips chosen bits of the SECDED code word of the next write to
+a chosen memory. Its fields are given in the following table. Injection is off at reset.
+
+=====  ============  =================================================================
+Bits   Field         Description
+=====  ============  =================================================================
+0      ``ARM``       Inject on the next write of ``MEM``. Cleared by the block after
+                     the write unless ``PERSIST`` is set
+1      ``DOUBLE``    Flip ``BIT1`` as well, so the error is uncorrectable
+2      ``PERSIST``   Inject on every write of ``MEM`` while ``ARM`` is set
+5:4    ``MEM``       0 channel LLR store, 1 outcome cache
+15:8   ``BIT0``      Code-word bit to flip (store 0 to 103, cache 0 to 255)
+23:16  ``BIT1``      Second code-word bit, with ``DOUBLE``
+=====  ============  =================================================================
+
+The store's code word is data bits 0 to 95 followed by check bits 96 to 103.
 
 4. Descriptors
 ==============
@@ -406,15 +457,35 @@ A UCI record is written only after the write responses of the job's output buffe
 --------------------------
 
 The first descriptor of an occasion has ``OCC_START`` and the number of candidates in
-``OCC_CNT``. Firmware makes every descriptor of the occasion visible (advances
-``PI``) before it advances ``PI`` past the start descriptor, and does not change a
-descriptor once visible. Candidates whose LLR buffer address, ``CCE``, ``AGG``,
-``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE`` and ``TERM``
-are equal form one decode group with the union of their RNTIs, up to four distinct
-RNTIs; the first in ring order leads. Linked candidates and rejected descriptors are
-never grouped. Every member's record reports a match only for an RNTI in its own list,
-with the index in its own list, and a follower names the leader's ring index in
-``LEADER``.
+``OCC_CNT``, itself included. Firmware makes every descriptor of the occasion visible
+(advances ``PI``) before it advances ``PI`` past the start descriptor, and does not change a
+descriptor once visible. When the start descriptor is fetched and passes its checks, the
+block reads all ``OCC_CNT`` descriptors of the occasion once (the scan) and forms the decode
+groups before the first candidate is processed. Candidates whose ``IN_ADDR``, ``CCE``,
+``AGG``, ``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE`` and ``TERM``
+are equal form one group, whose RNTIs are the union of the members' RNTIs. A candidate whose
+RNTIs would bring the union past four distinct values starts a new group with the same key,
+and later candidates of that key join the newest group. The first member in ring order
+leads. Linked candidates, descriptors that fail a field check or whose scan read fails, and
+descriptors outside an occasion are never grouped. When the start descriptor fails a check
+or its read fails, the rest of the occasion is processed ungrouped in ring order.
+
+The leader is decoded with the union of RNTIs, and its matched RNTI is the lowest passing
+index of the union in ring order of first appearance. A follower is not decoded: its record
+copies the group's outcome (``STATUS`` ``OK`` or ``NOT_FOUND``, ``ENGINE``, ``BP_ITERS``,
+``BP_CLASS``, ``RETRIED``, ``METRIC`` and ``PAYLOAD``) with ``FOLLOWER`` set and ``LEADER``
+holding the leader's ring index. Every member's record, the leader's included, reports
+``FOUND`` only when the matched RNTI is in its own list, with ``RNTI_IDX`` its index in its
+own list (the lowest index where it appears); otherwise it reports ``NOT_FOUND`` with
+``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0.
+
+A follower is decoded as a job of its own, with its own RNTIs and ``FOLLOWER`` 0, when its
+leader has no decode outcome (the leader's record has any status other than ``OK`` and
+``NOT_FOUND``), when the group's stored outcome is uncorrectable, or when the outcome fails
+the CRC recheck with the follower's matched RNTI. When a ring is aborted, a follower whose
+leader has a decode outcome completes from it; every other follower without a result
+completes ``ABORTED``. Abort and ring set-up end any scan in progress, and the candidates
+fetched after it are ungrouped.
 
 5.4 Read and write errors
 -------------------------
@@ -436,7 +507,11 @@ sends that job back to rate recovery, which reads its LLRs again. A second
 uncorrectable error on the same job completes it with ``ERR_ECC``. A correctable error
 is corrected and counted. A retried job's record has ``RETRIED`` set. The SCL watchdog
 retries a job once in the same way, and completes it with ``ERR_WATCHDOG`` on the
-second expiry. An expired BP watchdog sends the job to SCL with class ``WATCHDOG``.
+second expiry. A job is retried at most once: an uncorrectable load by either engine or
+an SCL expiry after the retry ends it with ``ERR_ECC`` or ``ERR_WATCHDOG``. An expired BP
+watchdog sends the job to SCL with class ``WATCHDOG``, and a UCI watchdog expiry completes the
+job with ``ERR_WATCHDOG``. Each expiry is counted in ``WDOG_EXP`` and sets
+``IRQ_STATUS.WATCHDOG``.
 
 5.6 Abort and drain
 -------------------
@@ -502,7 +577,7 @@ Word   Bits      Field            Description
 2      12:10     ``BP_CLASS``     0 not run, 1 resolved, 2 converged, 3 oscillation,
                                   4 unconverged, 5 watchdog
 2      13        ``RETRIED``      The job was retried after a store error or watchdog
-2      23:14     ``METRIC``       Path metric of the reported SCL path (normalized)
+2      23:14     ``METRIC``       Path metric of the reported SCL path, saturated
 3      9:0       ``LEADER``       Ring index of the group leader (followers)
 3..7   31:16...  ``PAYLOAD``      Payload a_0 to a_(A-1): record bits 112 to 255,
                                   a_i at record bit 112 + i (byte 14 + i/8, bit i mod 8)
@@ -510,6 +585,8 @@ Word   Bits      Field            Description
 
 Fields that do not apply are 0: a record without ``FOUND`` has ``RNTI``, ``RNTI_IDX`` and
 ``PAYLOAD`` 0; payload bits at and above A are 0; ``METRIC`` is 0 unless SCL reported.
+``METRIC`` is the reported path's metric with every normalization offset of its decode
+added back, saturated at 1023.
 
 6.2 Status codes
 ----------------

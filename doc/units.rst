@@ -282,3 +282,153 @@ The sorter's ports are given in the following listing.
    output [SORT_OUT*SORT_IDX_W-1:0] out_index
    output [SORT_OUT*PM_W-1:0]  out_metric
    output [SORT_OUT-1:0]       out_mask
+
+11. tmg_bp
+==========
+
+The BP engine's ports are given in the following listing. It has the table port,
+``next_free`` and ``next_discard_pulse`` of ``tmg_scl`` (written when ``tbl_target`` is BP),
+store loader 1 with the signals of loader 0, and the settings below, which it samples when it
+accepts a job.
+
+.. code-block:: verilog
+
+   input                    job_valid
+   output                   job_ready
+   input  [SLOT_W-1:0]      job_slot
+   input  [LOG2N_W-1:0]     job_log2n
+   input  [K_W-1:0]         job_k
+   input  [3:0]             job_type
+   input  [2:0]             job_rnti_cnt
+   input  [4*RNTI_W-1:0]    job_rnti
+   input  [1:0]             job_term
+   input  [BP_ITER_W-1:0]   job_iter_cap
+   input  [BP_SCALE_W-1:0]  job_scale
+   input  [1:0]             cfg_shift        // BP_SHIFT
+   input  [5:0]             cfg_stable       // BP_STABLE
+   input  [5:0]             cfg_osc          // BP_OSC
+   input  [5:0]             cfg_noprog       // BP_NOPROG
+   input  [19:0]            cfg_wdog         // WDOG_BP
+   output                   res_valid
+   input                    res_ready
+   output [7:0]             res_status       // ST_OK resolved, ST_NOT_FOUND miss,
+                                             // ST_ERR_ECC uncorrectable load, ST_ABORTED
+   output                   res_found
+   output [1:0]             res_rnti_idx
+   output [BP_ITER_W-1:0]   res_iters
+   output [BP_CLASS_W-1:0]  res_class
+   output [PAYLOAD_W-1:0]   res_payload
+   input                    abort_pulse
+   output                   internal_err_pulse
+   output                   wdog_pulse
+   output                   busy
+   // iteration trace for the testbench, one beat per checked iteration
+   output                   trace_valid
+   output [BP_ITER_W-1:0]   trace_iter
+   output [NMAX_DEC-1:0]    trace_u
+   output [NMAX_DEC-1:0]    trace_x
+   output [9:0]             trace_flips
+   output                   trace_g_pass
+   output [3:0]             trace_crc_pass   // one bit per RNTI (bit 0 for PBCH)
+
+The engine returns one result per accepted job, an aborted one included. ``trace_*`` gives
+exactly one beat for each iteration from 1 to the reported ``res_iters``, in order, before
+the result; top-level builds leave it open. A miss (``ST_NOT_FOUND``) carries the class and
+iteration count that the job's record will report when SCL decodes it. ``ST_ERR_ECC`` means
+an uncorrectable row was loaded; the scheduler retries the job from memory.
+
+The engine is built from ``tmg_bp_core`` (message banks, processing elements and schedule)
+and its control. The core's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                    start_pulse      // messages cleared, iteration 1 begins
+   input                    stop_pulse       // abandon; idle within 4 cycles
+   input  [LOG2N_W-1:0]     log2n
+   input  [BP_SCALE_W-1:0]  scale
+   input  [NMAX_DEC-1:0]    frozen           // held for the whole job
+   input                    ch_wr_valid      // shifted channel LLRs, before start_pulse
+   input  [ROW_W-1:0]       ch_wr_row
+   input  [ROW_LLRS*CH_LLR_W-1:0] ch_wr_data
+   output                   iter_valid       // end of each iteration, one cycle
+   output [NMAX_DEC-1:0]    iter_u           // u_t, frozen positions 0
+   output [NMAX_DEC-1:0]    iter_x           // x_t
+   output                   busy
+
+After ``start_pulse`` the core runs iterations back to back until ``stop_pulse``. Bits at or
+past N of ``frozen``, ``iter_u`` and ``iter_x`` are don't-care.
+
+12. Scheduler changes for BP and watchdogs
+==========================================
+
+``tmg_bsched`` gains a BP port set beside the SCL one: ``bp_next_free``,
+``bp_next_discard_pulse``, ``bp_job_*`` (the job ports of ``tmg_bp``, directions reversed),
+``bp_res_*`` and ``bp_abort_pulse``. It also takes ``wdog_scl`` and gives ``scl_wdog_pulse``.
+The SCL watchdog lives in the scheduler: it counts the cycles of the job that SCL accepted,
+and at ``wdog_scl`` it sends ``scl_abort_pulse`` and treats the aborted result as an
+expiry.
+
+13. tmg_uci_enc
+===============
+
+The UCI encoder takes UCI jobs of the job stream and returns results on the result stream.
+Its ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                    job_valid
+   output                   job_ready
+   input  [JOB_W-1:0]       job_data
+   output                   res_valid
+   input                    res_ready
+   output [RESULT_W-1:0]    res_data
+   input                    abort_np
+   input  [19:0]            wdog_limit       // WDOG_UCI
+   output                   wdog_pulse
+   // payload read client (RD_CLIENT_PAYLOAD), as llr_rd_* of tmg_ratercv
+   // output write client (WR_CLIENT_UCI): req (addr, beats), dat (data, strb, last), rsp
+   // code construction, second requester: uci_cc_req_valid, uci_cc_req_ready,
+   // uci_cc_req_log2n, uci_cc_req_k (K_r + n_PC), uci_cc_req_e (E_r), uci_cc_req_npc,
+   // and the table port with tbl_target UCI
+   output                   busy
+
+14. tmg_err
+===========
+
+The error unit's ports are given in the following listing.
+
+.. code-block:: verilog
+
+   input                    store_ecc_valid
+   input                    store_ecc_uncorrectable
+   input  [STORE_ADDR_W-1:0] store_ecc_addr
+   input  [8:0]             store_ecc_syndrome
+   input                    cache_ecc_valid
+   input                    cache_ecc_uncorrectable
+   input  [OCC_W-1:0]       cache_ecc_entry
+   input  [8:0]             cache_ecc_syndrome
+   input  [2:0]             internal_err_pulse   // SCL, BP, follower recheck
+   input  [2:0]             wdog_pulse           // BP, SCL, UCI
+   input                    clear_corr_pulse     // register writes
+   input                    clear_uncorr_pulse
+   input                    clear_first_pulse
+   input                    clear_internal_pulse
+   input                    clear_wdog_pulse
+   input  [31:0]            ecc_inject           // ECC_INJECT register
+   output                   inject_clear_pulse   // once mode: ARM back to 0
+   output                   store_inject_arm     // to tmg_llr_store
+   output                   cache_inject_arm     // to tmg_cmd
+   output                   inject_double
+   output [7:0]             inject_bit0
+   output [7:0]             inject_bit1
+   input                    store_inject_taken_pulse
+   input                    cache_inject_taken_pulse
+   output [31:0]            ecc_corr_count
+   output [31:0]            ecc_uncorr_count
+   output [31:0]            ecc_first
+   output [31:0]            internal_err_count
+   output [31:0]            wdog_count
+   output [IRQ_W-1:0]       event_pulse          // ECC_CORR, ECC_UNCORR, WATCHDOG, INTERNAL
+
+A memory with ``*_inject_arm`` high flips code-word bit ``inject_bit0`` (and ``inject_bit1``
+when ``inject_double``) of its next write and pulses ``*_inject_taken_pulse`` for it.

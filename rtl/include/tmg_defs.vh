@@ -240,6 +240,7 @@ localparam [11:0] REG_ECC_UNCORR    = 12'h0A4;
 localparam [11:0] REG_ECC_FIRST     = 12'h0A8;
 localparam [11:0] REG_ECC_INJECT    = 12'h0AC;
 localparam [11:0] REG_INTERNAL_ERR  = 12'h0B0;
+localparam [11:0] REG_WDOG_EXP      = 12'h0B4;
 
 localparam [31:0] ID_VALUE          = 32'h544D_4701;
 
@@ -321,6 +322,7 @@ localparam integer RESULT_W         = 209;
 localparam [1:0]   TBL_FROZEN       = 2'd0;   // four 16-bit rows of the frozen mask
 localparam [1:0]   TBL_INFO         = 2'd1;   // four info-table entries
 localparam [1:0]   TBL_CONST        = 2'd2;   // leading-ones constant in lane 0
+localparam [1:0]   TBL_PC           = 2'd3;   // UCI parity-check positions
 localparam integer TBL_SEL_W        = 2;
 localparam integer TBL_ADDR_W       = 8;      // group of four lanes
 localparam integer TBL_LANES        = 4;
@@ -350,6 +352,56 @@ localparam integer SORT_IN          = 16;
 localparam integer SORT_OUT         = 8;
 localparam integer SORT_IDX_W       = 4;
 localparam integer SORT_LATENCY     = 2;
+
+// ===========================================================================
+// Code construction targets
+// ===========================================================================
+localparam [1:0]   CC_TARGET_SCL    = 2'd0;
+localparam [1:0]   CC_TARGET_BP     = 2'd1;
+localparam [1:0]   CC_TARGET_UCI    = 2'd2;
+
+// ===========================================================================
+// BP engine
+// ===========================================================================
+localparam integer BP_PES           = 128;
+localparam integer BP_MSG_MAX       = 63;
+localparam integer BP_FLIPS_W       = 10;
+localparam integer BP_THRESH_W      = 6;
+localparam integer WDOG_W           = 20;
+
+// ===========================================================================
+// Error unit
+// ===========================================================================
+localparam integer ERR_SRC_SCL      = 0;      // internal_err_pulse and wdog_pulse bits
+localparam integer ERR_SRC_BP       = 1;
+localparam integer ERR_SRC_CMD      = 2;      // follower recheck (internal errors)
+localparam integer ERR_SRC_UCI      = 2;      // UCI encoder (watchdog expiries)
+localparam integer ERR_SRCS         = 3;
+localparam [1:0]   ECC_MEM_STORE    = 2'd0;
+localparam [1:0]   ECC_MEM_CACHE    = 2'd1;
+localparam integer EF_VALID_BIT     = 31;     // ECC_FIRST
+localparam integer EF_UNCORR_BIT    = 30;
+localparam integer EF_MEM_LSB       = 28;
+localparam integer EF_SYNDROME_LSB  = 16;
+localparam integer EF_SYNDROME_W    = 9;
+localparam integer EF_WHERE_LSB     = 0;
+localparam integer EF_WHERE_W       = 10;
+localparam integer EI_ARM_BIT       = 0;      // ECC_INJECT
+localparam integer EI_DOUBLE_BIT    = 1;
+localparam integer EI_PERSIST_BIT   = 2;
+localparam integer EI_MEM_LSB       = 4;
+localparam integer EI_BIT0_LSB      = 8;
+localparam integer EI_BIT1_LSB      = 16;
+localparam integer EI_BIT_W         = 8;
+
+// ===========================================================================
+// Occasion scan and outcome cache
+// ===========================================================================
+localparam integer CACHE_DEPTH      = 48;
+localparam integer CACHE_ADDR_W     = 6;
+localparam integer CACHE_WORD_W     = 256;
+localparam integer CACHE_CHECK_W    = 9;
+localparam integer CACHE_DATA_W     = CACHE_WORD_W - CACHE_CHECK_W;   // 247
 
 // ===========================================================================
 // Load ports of the LLR store
