@@ -10,61 +10,111 @@ Temagami-FEC design review
 ========
 
 The plan was reviewed by working concrete cases through it: requests that meet on one
-state, full queues, and errors and resets in the middle of an operation. Each fault that
-held is listed below with its severity, the fix or the reason for none, and the test or run
-that covers it. A test named as planned does not exist yet; section 2 of the verification
-document lists it.
+state, full queues, and errors and resets in the middle of an operation. The R cases come
+from the review of the plan before design, and the S cases from a second review of the
+record, occasion and error handling. Each fault that held is listed below with its
+severity, the fix, and the test or run that covers it. A test marked planned does not exist
+yet.
 
 2. Findings
 ===========
 
-The findings are given in the following table. Severity is high for a false or lost result,
-medium for a hang or a missed bound, and low for a loss of performance. A covering test is
-named as run and test; a test marked planned does not exist yet.
+The findings are given in the following table. Severity is high for a false, lost or wrong
+result, medium for a hang or a missed bound, and low for a loss of performance.
 
-====  ==========================================  ========  ====================================  ===============================
-No.   Failing case                                Severity  Fix                                   Covered by
-====  ==========================================  ========  ====================================  ===============================
-R1    A steady stream of DCI candidates keeps a   Medium    Priority applied once, at commit to   ``bsched``
-      PBCH job from ever being committed to an              an engine's next-job buffer; a        ``test_priority_bound``, and
-      engine, because PBCH waits for an idle                waiting normal job is committed       the scheduler checker's bound
-      engine with no candidate waiting.                     after at most 8 high-priority
-                                                            commits.
-R5    For N up to 256, two codeword positions of  Medium    The drain takes up to two cycles per  ``ratercv`` ``test_offsets``
-      one 16-LLR store row lie in one                       row for N up to 256.                  for N = 32 to 512
-      accumulator bank, so a one-cycle drain
-      needs two reads of one bank.
-R7    A reset with reads outstanding lets a late  High      ``rst_n`` also resets the attached    ``dma``
-      read response from before the reset reach             interconnect and memory; every        ``test_reset_mid_traffic``;
-      the new job, and an APB access in the                 ``VALID`` and ``READY`` is low in     ``top_reset``
-      first cycle after reset is lost.                      reset; ``PREADY`` is low in reset     ``ResetMidTraffic``
-                                                            only.
-R11   With a 3-cycle sorter the split loop        Low       The sorter is a 2-cycle pipelined     ``sorter`` unit tests;
-      takes 5 cycles, and 124 splits exceed the             selection network, so the loop        ``scl_latency``
-      SCL latency budget by 124 cycles.                     repeats every 4 cycles.
-S1    Two grouped candidates list 0x1234 and      High      The outcome cache stores the          Not built: grouping lands with
-      0xFFFF; the DCI carries 0xFFFF. The leader            unfiltered group outcome; every       the BP engine. The rule is in
-      reports a DCI for 0xFFFF, which is not in             member's record, the leader's too,    the interface specification,
-      its list, and filtering the leader's                  is filtered against its own list.     section 5.3; test planned
-      record before the cache write would make
-      the follower lose its real DCI.
-S2    Firmware polling the phase bit reads a      High      The record is written with the old    ``front_cmd``
-      32-byte record after its first beat                   phase, then its first word with the   ``test_results_out_of_order``;
-      landed, so new status meets an old                    new phase after the first write's     ``top_decode`` ``PhasePoller``
-      payload from the previous wrap.                       response; the interrupt follows the
-                                                            second response.
-S3    A job whose last LLR burst returns SLVERR   High      A job is offered to an engine only    ``bsched``
-      was already committed to an engine with               when its slot is full; a read error   ``test_read_error_during_build``;
-      its tables; its slot and reorder entry go             or abort cancels the commit and       ``scl`` ``test_discard_next``;
-      to the next job, which the engine then                discards the engine's next table      ``top_read_errors``
-      decodes with the wrong tables.                        set before the slot and reorder
-                                                            entry are released.
-S4    An occasion count of 10 with 9 visible      Medium    ``ERR_OCC_VISIBLE`` on the start      ``front_cmd``
-      descriptors hangs the scan, or reads a                descriptor when the count exceeds     ``test_field_checks``;
-      stale descriptor from the previous wrap.              the visible descriptors; the rest     ``top_errors`` ``FieldChecks``
-                                                            are processed ungrouped.
-S5    A blanked PBCH occasion (all LLRs zero)     High      A decode job whose recovered LLRs     ``bsched``
-      decodes to the all-zero payload, which                are all zero completes as not found   ``test_read_errors_and_all_zero``;
-      passes CRC24C without leading ones or an              without running an engine.            ``top_blank`` ``BlankedPbch``
-      RNTI, so a false PBCH is reported.
-====  ==========================================  ========  ====================================  ===============================
+====  ========================================  ========  ======================================  ==================================
+No.   Failing case                              Severity  Fix                                     Covered by
+====  ========================================  ========  ======================================  ==================================
+R1    A steady stream of DCI candidates keeps   High      Priority is applied once, at commit to  ``bsched`` ``test_priority_bound``
+      a PBCH job from ever being committed,               an engine's next-job buffer; a waiting  and the scheduler checker's bound
+      because a normal job waited for an idle             normal job is committed after at most
+      engine.                                             8 high-priority commits; SCL keeps one
+                                                          queue per ring.
+R2    Two candidates with equal CCE, level and  High      The group key holds the LLR buffer      planned: ``front_cmd`` grouping
+      size but different LLR buffers are                  address, CCE, level, N, K, E, list      tests
+      merged, and one decodes the other's                 size and BP settings; the group
+      LLRs; a group decoded with the leader's             decodes with the union of RNTIs, at
+      RNTIs alone misses a DCI sent to a                  most four, and a fifth starts a new
+      follower's RNTI.                                    group.
+R3    A UCI descriptor with A outside 12 to     Medium    UCI field checks of their own           ``front_cmd``
+      1,706, E too small or a code block above            (``ERR_K``, ``ERR_UCI_CB``,             ``test_field_checks``; encoder
+      N reaches the encoder and hangs it or               ``ERR_ALIGN``) before acceptance; the   watchdog planned with the encoder
+      writes a wrong buffer.                              encoder has a watchdog.
+R4    One completion order across both rings    Medium    Order is kept per ring; records carry   ``top_mixed``; the scoreboard
+      makes every DCI record wait behind a                ring and sequence number and the rings  matches by ring and sequence
+      slow PBCH decode.                                   interleave freely.
+R5    For N up to 256, two positions of one     Medium    The drain takes up to two cycles per    ``ratercv`` ``test_offsets`` for N
+      16-LLR store row fall in one accumulator            row for N up to 256.                    = 32 to 512
+      bank, so a one-cycle drain needs two
+      reads of one bank.
+R6    An occasion-start descriptor that fails   High      The start descriptor completes with     ``front_cmd``
+      a check or a read loses the occasion                its error and the rest of the occasion  ``test_field_checks``
+      flag, so the rest waits for a scan that             is processed ungrouped in ring order.   (ERR_OCC_VISIBLE); check and read
+      never starts or joins a stale occasion.                                                     failure cases planned
+R7    A reset with reads outstanding lets a     High      ``rst_n`` also resets the interconnect  ``dma``
+      late response from before the reset                 and memory; every VALID and READY is    ``test_reset_mid_traffic``;
+      reach the new job, and an APB access in             low in reset; PREADY is low in reset    ``top_reset``
+      the first cycle after reset is lost.                only.
+R8    An uncorrectable upset in a group         High      The leader is retried once from         planned: top-level upset test with
+      leader's slot completes the leader with             memory, and the outcome cache is        a group
+      an ECC error, and its followers lose                written when the leader's record
+      their DCI.                                          retires, after any retry.
+R9    With truncating scaling, no input         High      Scaling rounds on the magnitude,        planned: ``make bp-target``
+      headroom and a fixed cap, BP resolves               channel LLRs enter through a 0 to
+      far fewer than 80 % of DCIs within 8                2-bit shift, and cap, scale, shift and
+      iterations at the SCL BLER 1e-3 point.              thresholds are chosen on the bit-exact
+                                                          model.
+R10   The SCL latency figure counts the BP      Medium    SCL latency is measured from the last   ``make scl-latency`` (unit run, BP
+      pass of the same job, so a BP miss near             LLR stored with BP off; the figure      off); top-level figures planned
+      its cap puts SCL over 1,200 cycles.                 with BP on is given beside it.
+R11   With a 3-cycle sorter the split loop      High      The sorter has a latency of 2 cycles,   ``sorter`` unit tests;
+      takes 5 cycles and 124 splits exceed the            so the split loop repeats every 4       ``scl_latency``
+      SCL budget.                                         cycles.
+R12   A leader whose second descriptor fetch    High      A follower copies only a decode         planned: ``front_cmd`` leader read
+      returns SLVERR is never decoded; its                outcome; otherwise it is decoded as a   error
+      follower waits for a cache entry that               job of its own.
+      never comes, or copies the error.
+R13   A later occasion's scan rewrites the      High      Role, leader index and union are        planned: ``front_cmd`` back-to-
+      group table while an earlier leader                 copied into each job's context at       back occasions, retry after scan,
+      still waits, so it decodes without a                admission; the next scan starts only    abort in mid-scan
+      follower's RNTI; the same after a retry             after every candidate of the previous
+      or an abort in mid-scan.                            occasion is admitted; abort and ring
+                                                          set-up clear occasion state.
+R14   A leader has decoded a follower's DCI     Medium    A follower whose leader has a decode    planned: ``front_cmd`` abort with
+      but its record has not retired when the             outcome counts as finished and          a finished leader
+      ring is aborted; the follower completes             completes from it.
+      ABORTED and the DCI is lost.
+R15   A 3-bit upset in an outcome-cache entry   High      Every follower record that reports a    planned: ``front_cmd`` cache upset
+      is miscorrected and a follower reports a            match passes the final CRC recheck
+      payload that fails its CRC.                         with its RNTI; a mismatch is treated
+                                                          as an uncorrectable entry.
+R16   A weak PBCH with every LLR in [-1, +1]    High      The shift rounds symmetrically on the   planned: BP model and unit tests
+      and a BP shift of 2 gives an all-zero BP            magnitude, and an all-zero BP input
+      input that decodes to the all-zero MIB              makes the pass a miss that goes to SCL
+      and passes CRC24C.                                  with the unshifted LLRs.
+R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset value covers its  planned: BP unit test of the
+      cycles) is shorter than a legal                     engine's longest legal job              longest pass
+      63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
+      pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
+                                                          recheck mismatches.
+S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   planned: ``front_cmd`` filtering
+      0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the
+      filtering the leader's outcome before               leader's too, is filtered against its
+      the cache write loses the follower's                own list.
+      DCI.
+S2    Firmware polling the phase bit reads a    High      The record is written with the old      ``front_cmd``
+      record after its first beat landed, so              phase, then its first word with the     ``test_results_out_of_order``;
+      new status meets an old payload.                    new phase after the first response;     ``top_decode`` ``PhasePoller``
+                                                          the interrupt follows the second
+                                                          response.
+S3    A job whose last LLR burst returns        High      A job is offered only when its slot is  ``bsched``
+      SLVERR was already committed with its               full; a read error or abort cancels     ``test_read_error_during_build``;
+      tables, and the next job is decoded with            the commit and discards the engine's    ``scl`` ``test_discard_next``;
+      the wrong tables.                                   next table set.                         ``top_read_errors``
+S4    An occasion count of 10 with 9 visible    Medium    ``ERR_OCC_VISIBLE`` on the start        ``front_cmd``
+      descriptors hangs the scan or reads a               descriptor; the rest are processed      ``test_field_checks``;
+      stale descriptor.                                   ungrouped.                              ``top_errors``
+S5    A blanked PBCH occasion (all LLRs zero)   High      A decode job whose recovered LLRs are   ``bsched``
+      decodes to the all-zero payload, which              all zero completes as not found         ``test_read_errors_and_all_zero``;
+      passes CRC24C.                                      without an engine.                      ``top_blank``
+====  ========================================  ========  ======================================  ==================================

@@ -432,3 +432,21 @@ The error unit's ports are given in the following listing.
 
 A memory with ``*_inject_arm`` high flips code-word bit ``inject_bit0`` (and ``inject_bit1``
 when ``inject_double``) of its next write and pulses ``*_inject_taken_pulse`` for it.
+
+15. tmg_crc_track
+=================
+
+The distributed-CRC tracker of the SCL engine folds a leaf's information bits into every
+path's parity accumulator (``fin_valid``) and checks the leaf's parity bits in the next
+cycle, when ``kill_valid`` and ``kill_mask`` are valid. Its input rule is given in the
+following table, and its bound checker holds it.
+
+=========================  ============================================================
+Rule                       Reason
+=========================  ============================================================
+No ``fin_valid`` in the    The check of a fold uses that cycle, and a second fold would
+cycle after a fold         overwrite the entries under check
+``start`` never with       The start loads every accumulator, and a fold in the same
+``fin_valid``              cycle would be lost
+``fin_count`` at most 32   Leaves are at most 32 bits
+=========================  ============================================================

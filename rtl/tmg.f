@@ -13,6 +13,7 @@ rtl/crc/tmg_crc_calc.v
 rtl/crc/tmg_crc_check.v
 rtl/crc/tmg_crc_track.v
 rtl/regs/tmg_regs.v
+rtl/err/tmg_err.v
 rtl/cmd/tmg_cmd_fetch.v
 rtl/cmd/tmg_cmd_check.v
 rtl/cmd/tmg_cmd_rob.v

@@ -1,6 +1,7 @@
 // ---------------------------------------------------------------------------
 // common_chk.f : checkers of the common modules and their binds
 // ---------------------------------------------------------------------------
++incdir+rtl/include
 rtl/common/tmg_ram_sp_chk.sv
 rtl/common/tmg_ram_1r1w_chk.sv
 rtl/common/tmg_fifo_chk.sv

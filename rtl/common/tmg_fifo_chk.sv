@@ -2,6 +2,8 @@
 // tmg_fifo_chk.sv : handshake and level assertions of the FIFO
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_fifo_chk #(
     parameter int WIDTH   = 1,
     parameter int DEPTH   = 1,
@@ -20,6 +22,9 @@ module tmg_fifo_chk #(
     input logic [LEVEL_W-1:0] level
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
   logic push;
   logic pop;
 
@@ -30,39 +35,39 @@ module tmg_fifo_chk #(
   // Reset
   // ===========================================================================
   a_empty_after_reset :
-  assert property (@(posedge clk) !rst_n |=> empty && !full && level == '0 && !m_valid && !s_ready)
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) !rst_n |=> empty && !full && level == '0 && !m_valid && !s_ready)
   else $error("FIFO not empty and closed after reset");
 
   // ===========================================================================
   // FIFO rules
   // ===========================================================================
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  assert property (@(posedge clk) push |-> !full)
   else $error("push while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (@(posedge clk) pop |-> !empty)
   else $error("pop while empty");
 
   a_level_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH)
+  assert property (@(posedge clk) level <= DEPTH)
   else $error("level %0d past depth %0d", $sampled(level), DEPTH);
 
   a_flags_match_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    full == (level == DEPTH) && empty == (level == '0))
   else $error("full or empty disagrees with level %0d", $sampled(level));
 
   a_ready_is_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> s_ready == !full)
+  assert property (@(posedge clk) rst_n |=> s_ready == !full)
   else $error("s_ready disagrees with full");
 
   a_valid_is_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == !empty)
+  assert property (@(posedge clk) m_valid == !empty)
   else $error("m_valid disagrees with empty");
 
   a_level_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> level == $past(
+  assert property (@(posedge clk) rst_n |=> level == $past(
       level
   ) + $past(
       push
@@ -75,14 +80,14 @@ module tmg_fifo_chk #(
   // Handshakes
   // ===========================================================================
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    rst_n && m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ))
   else $error("output word changed before it was taken");
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    rst_n && s_valid && !s_ready ##1 rst_n |-> s_valid && $stable(
       s_data
   ))

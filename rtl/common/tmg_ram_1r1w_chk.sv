@@ -2,6 +2,8 @@
 // tmg_ram_1r1w_chk.sv : assertions of the 1R1W RAM wrapper
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_ram_1r1w_chk #(
     parameter int DEPTH  = 2,
     parameter int WIDTH  = 1,
@@ -14,6 +16,9 @@ module tmg_ram_1r1w_chk #(
     input logic              we,
     input logic [ADDR_W-1:0] waddr
 );
+
+  `TMG_CHK_STARTED(clk)
+  default disable iff (!chk_armed);
 
   // The wrapper has no reset, so enables are checked once they are known
   a_enables_stay_known :

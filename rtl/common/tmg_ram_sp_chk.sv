@@ -2,6 +2,8 @@
 // tmg_ram_sp_chk.sv : assertions of the one-port RAM wrapper
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_ram_sp_chk #(
     parameter int DEPTH  = 2,
     parameter int WIDTH  = 1,
@@ -13,6 +15,9 @@ module tmg_ram_sp_chk #(
     input logic [ADDR_W-1:0] addr,
     input logic [ WIDTH-1:0] rdata
 );
+
+  `TMG_CHK_STARTED(clk)
+  default disable iff (!chk_armed);
 
   // The wrapper has no reset, so control is checked once it is known
   a_ce_stays_known :

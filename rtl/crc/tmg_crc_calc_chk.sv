@@ -2,6 +2,8 @@
 // tmg_crc_calc_chk.sv : beat rules and remainder shape of the CRC calculator
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_crc_calc_chk #(
     parameter int DATA_W  = 16,
     parameter int COUNT_W = 5
@@ -17,6 +19,9 @@ module tmg_crc_calc_chk #(
     input logic               out_valid,
     input logic [       23:0] out_crc
 );
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   localparam logic [1:0] POLY_CRC11 = 2'd1;
   localparam logic [1:0] POLY_CRC6 = 2'd2;
@@ -37,39 +42,39 @@ module tmg_crc_calc_chk #(
   // Beat rules
   // ===========================================================================
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    in_valid |-> in_count >= 1 && in_count <= DATA_W)
   else $error("bit count %0d out of range", $sampled(in_count));
 
   a_known_poly :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    in_valid && in_start |-> in_poly != POLY_RESERVED)
   else $error("reserved polynomial select");
 
   a_continuation_in_message :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_start |-> open_reg)
+  assert property (@(posedge clk) in_valid && !in_start |-> open_reg)
   else $error("beat without a start");
 
   a_only_last_partial :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_last |-> in_count == DATA_W)
+  assert property (@(posedge clk) in_valid && !in_last |-> in_count == DATA_W)
   else $error("partial beat before the last");
 
   // ===========================================================================
   // Remainder
   // ===========================================================================
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> out_valid == $past(
+  assert property (@(posedge clk) rst_n |=> out_valid == $past(
       in_valid && in_last
   ))
   else $error("remainder valid out of step with the last beat");
 
   a_crc11_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    out_valid && poly_reg == POLY_CRC11 |-> out_crc[23:11] == '0)
   else $error("CRC11 remainder has bits above bit 10");
 
   a_crc6_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    out_valid && poly_reg == POLY_CRC6 |-> out_crc[23:6] == '0)
   else $error("CRC6 remainder has bits above bit 5");
 

@@ -2,6 +2,8 @@
 // tmg_crc_check_chk.sv : handshake and latency of the CRC check
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_crc_check_chk #(
     parameter int PAYLOAD_W = 140,
     parameter int LENGTH_W  = 8,
@@ -21,12 +23,15 @@ module tmg_crc_check_chk #(
     input logic                 out_pass
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
   logic accept;
 
   assign accept = in_valid && in_ready;
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    in_valid && !in_ready |=> in_valid &&
                    $stable(
       {in_payload, in_length, in_parity, in_rnti, in_ones, in_scramble}
@@ -34,20 +39,20 @@ module tmg_crc_check_chk #(
   else $error("request changed before it was taken");
 
   a_length_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    in_valid |-> in_length >= 1 && in_length <= PAYLOAD_W)
   else $error("payload length %0d out of range", $sampled(in_length));
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##LATENCY out_valid)
+  assert property (@(posedge clk) accept |-> ##LATENCY out_valid)
   else $error("request not answered after %0d cycles", LATENCY);
 
   a_no_spurious_result :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(accept, LATENCY))
+  assert property (@(posedge clk) out_valid |-> $past(accept, LATENCY))
   else $error("result without a request");
 
   a_pass_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> !out_pass)
+  assert property (@(posedge clk) !out_valid |-> !out_pass)
   else $error("pass without result valid");
 
 endmodule

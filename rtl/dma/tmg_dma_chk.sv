@@ -3,6 +3,8 @@
 // ---------------------------------------------------------------------------
 `default_nettype none
 
+`include "tmg_chk.svh"
+
 module tmg_dma_chk #(
     parameter integer ADDR_WIDTH = 40
 ) (
@@ -75,6 +77,9 @@ module tmg_dma_chk #(
     input wire idle
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
   localparam integer READS_MAX = 8;
   localparam integer QUEUE_DEPTH = 32;
 
@@ -96,7 +101,7 @@ module tmg_dma_chk #(
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) in_reset_reg |->
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) in_reset_reg |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
       (rd_req_ready == 4'b0) && (rd_rsp_valid == 4'b0) && (wr_req_ready == 2'b0) &&
       (wr_dat_ready == 2'b0) && (wr_rsp_valid == 2'b0));
@@ -116,18 +121,18 @@ module tmg_dma_chk #(
   end
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_stall_reg |-> m_axi_arvalid);
+  assert property (@(posedge clk) ar_stall_reg |-> m_axi_arvalid);
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       ar_stall_reg |-> ({m_axi_araddr, m_axi_arlen, m_axi_arid} == ar_payload_reg));
   a_ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_arvalid |-> (m_axi_arlen <= 8'd15) && (m_axi_arsize == 3'd4) &&
       (m_axi_arburst == 2'b01) && (m_axi_araddr[3:0] == 4'd0) && (m_axi_arid == 4'd0) &&
       !m_axi_arlock && (m_axi_arcache == 4'b0011) && (m_axi_arprot == 3'd0) &&
       (m_axi_arqos == 4'd0));
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:4]} + {5'd0, m_axi_arlen[3:0]}) <= 9'd255);
 
   reg aw_stall_reg = 1'b0;
@@ -139,18 +144,18 @@ module tmg_dma_chk #(
   end
 
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_stall_reg |-> m_axi_awvalid);
+  assert property (@(posedge clk) aw_stall_reg |-> m_axi_awvalid);
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       aw_stall_reg |-> ({m_axi_awaddr, m_axi_awlen, m_axi_awid} == aw_payload_reg));
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_awvalid |-> (m_axi_awlen <= 8'd15) && (m_axi_awsize == 3'd4) &&
       (m_axi_awburst == 2'b01) && (m_axi_awaddr[3:0] == 4'd0) && (m_axi_awid == 4'd0) &&
       !m_axi_awlock && (m_axi_awcache == 4'b0011) && (m_axi_awprot == 3'd0) &&
       (m_axi_awqos == 4'd0));
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:4]} + {5'd0, m_axi_awlen[3:0]}) <= 9'd255);
 
   // ===========================================================================
@@ -186,19 +191,19 @@ module tmg_dma_chk #(
   end
 
   a_reads_max :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_out_reg <= READS_MAX);
+  assert property (@(posedge clk) reads_out_reg <= READS_MAX);
   a_rready_when_reading :
-  assert property (@(posedge clk) disable iff (!rst_n) (reads_out_reg > 0) |-> m_axi_rready);
+  assert property (@(posedge clk) (reads_out_reg > 0) |-> m_axi_rready);
 
   // Slave side: data only for an accepted address, and RLAST on the last beat
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> (ar_tail_reg > ar_head_reg));
+  assert property (@(posedge clk) m_axi_rvalid |-> (ar_tail_reg > ar_head_reg));
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_rvalid && (ar_tail_reg > ar_head_reg) |->
       (m_axi_rlast == (r_beat_reg == ar_len_queue[ar_head_reg%QUEUE_DEPTH])));
   a_r_okay_kinds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_rvalid |-> (m_axi_rresp != 2'b01) && (m_axi_rid == 4'd0));
 
   // ===========================================================================
@@ -247,28 +252,28 @@ module tmg_dma_chk #(
   end
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_stall_reg |-> m_axi_wvalid);
+  assert property (@(posedge clk) w_stall_reg |-> m_axi_wvalid);
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       w_stall_reg |-> ({m_axi_wdata, m_axi_wstrb, m_axi_wlast} == w_payload_reg));
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (aw_tail_reg > aw_head_reg));
+  assert property (@(posedge clk) m_axi_wvalid |-> (aw_tail_reg > aw_head_reg));
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_wvalid && (aw_tail_reg > aw_head_reg) |->
       (m_axi_wlast == (w_beat_reg == aw_len_queue[aw_head_reg%QUEUE_DEPTH])));
   a_bready_when_writing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (aw_tail_reg > b_count_reg) |-> m_axi_bready);
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_axi_bvalid |-> (w_bursts_reg > b_count_reg) && (m_axi_bid == 4'd0));
 
   // ===========================================================================
   // Idle
   // ===========================================================================
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       idle |-> (reads_out_reg == 0) && (aw_tail_reg == b_count_reg) && !m_axi_arvalid &&
       !m_axi_awvalid && !m_axi_wvalid);
 
@@ -320,15 +325,15 @@ module tmg_dma_chk #(
       end
 
       a_req_held :
-      assert property (@(posedge clk) disable iff (!rst_n) req_stall_reg |-> rd_req_valid[client]);
+      assert property (@(posedge clk) req_stall_reg |-> rd_req_valid[client]);
       a_req_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           req_stall_reg |-> ({req_addr, req_bytes} == req_payload_reg));
       a_req_bytes :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           rd_req_valid[client] |-> (req_bytes != 14'd0));
       a_req_queue :
-      assert property (@(posedge clk) disable iff (!rst_n) (tail_reg - head_reg) < QUEUE_DEPTH);
+      assert property (@(posedge clk) (tail_reg - head_reg) < QUEUE_DEPTH);
 
       reg rsp_stall_reg = 1'b0;
       reg [131-1:0] rsp_payload_reg;
@@ -339,19 +344,19 @@ module tmg_dma_chk #(
       end
 
       a_rsp_held :
-      assert property (@(posedge clk) disable iff (!rst_n) rsp_stall_reg |-> rd_rsp_valid[client]);
+      assert property (@(posedge clk) rsp_stall_reg |-> rd_rsp_valid[client]);
       a_rsp_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           rsp_stall_reg |-> (rsp_payload == rsp_payload_reg));
       a_rsp_requested :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           rd_rsp_valid[client] |-> (tail_reg > head_reg));
       a_rsp_last :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           rd_rsp_valid[client] && (tail_reg > head_reg) |->
           (rd_rsp_last[client] == (beat_reg + 1 == beats_queue[head_reg%QUEUE_DEPTH])));
       a_rsp_err_on_last :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           rd_rsp_valid[client] && !rd_rsp_last[client] |-> (rd_rsp_err[client*2+:2] == 2'b00));
     end
   endgenerate
@@ -408,12 +413,12 @@ module tmg_dma_chk #(
       end
 
       a_req_held :
-      assert property (@(posedge clk) disable iff (!rst_n) req_stall_reg |-> wr_req_valid[client]);
+      assert property (@(posedge clk) req_stall_reg |-> wr_req_valid[client]);
       a_req_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           req_stall_reg |-> ({req_addr, req_beats} == req_payload_reg));
       a_req_fields :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           wr_req_valid[client] |-> (req_beats != 10'd0) && (req_addr[3:0] == 4'd0));
 
       reg dat_stall_reg = 1'b0;
@@ -425,18 +430,18 @@ module tmg_dma_chk #(
       end
 
       a_dat_held :
-      assert property (@(posedge clk) disable iff (!rst_n) dat_stall_reg |-> wr_dat_valid[client]);
+      assert property (@(posedge clk) dat_stall_reg |-> wr_dat_valid[client]);
       a_dat_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           dat_stall_reg |-> (dat_payload == dat_payload_reg));
       a_dat_taken_requested :
-      assert property (@(posedge clk) disable iff (!rst_n) dat_fire |-> (tail_reg > head_reg));
+      assert property (@(posedge clk) dat_fire |-> (tail_reg > head_reg));
       a_dat_last :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           dat_fire && (tail_reg > head_reg) |->
           (wr_dat_last[client] == (beat_reg + 1 == beats_queue[head_reg%QUEUE_DEPTH])));
       a_rsp_requested :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk)
           wr_rsp_valid[client] |-> (tail_reg > responses_reg));
     end
   endgenerate

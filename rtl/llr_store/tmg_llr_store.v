@@ -23,7 +23,11 @@ module tmg_llr_store (
     ecc_event_uncorrectable,
     ecc_event_addr,
     ecc_event_syndrome,
-    ecc_inject
+    inject_arm,
+    inject_double,
+    inject_bit0,
+    inject_bit1,
+    inject_taken_pulse
 );
 
   `include "tmg_defs.vh"
@@ -37,13 +41,6 @@ module tmg_llr_store (
   localparam integer PORT_WRITE = 0;
   localparam integer PORT_LOAD0 = 1;
   localparam integer PORT_LOAD1 = 2;
-
-  // ECC_INJECT fields
-  localparam integer INJECT_ARM_BIT = 0;
-  localparam integer INJECT_DOUBLE_BIT = 1;
-  localparam integer INJECT_FIRST_LSB = 8;
-  localparam integer INJECT_SECOND_LSB = 16;
-  localparam integer INJECT_POS_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -70,7 +67,11 @@ module tmg_llr_store (
   output wire ecc_event_uncorrectable;
   output wire [STORE_ADDR_W-1:0] ecc_event_addr;
   output wire [ROW_CHECK_W-1:0] ecc_event_syndrome;
-  input wire [31:0] ecc_inject;
+  input wire inject_arm;
+  input wire inject_double;
+  input wire [EI_BIT_W-1:0] inject_bit0;
+  input wire [EI_BIT_W-1:0] inject_bit1;
+  output wire inject_taken_pulse;
 
   // ===========================================================================
   // Round-robin arbitration
@@ -117,42 +118,21 @@ module tmg_llr_store (
   // ===========================================================================
   // Error injection
   // ===========================================================================
-  // The arm bit is taken on its rising edge, so the register keeps reading 1
-  // after the injection until software writes it to 0 again.
-  reg                        arm_seen_reg;
-  reg                        armed_reg;
-  reg     [  ROW_CODE_W-1:0] inject_mask_reg;
-  reg     [  ROW_CODE_W-1:0] inject_mask_next;
-  reg     [INJECT_POS_W-1:0] first_position;
-  reg     [INJECT_POS_W-1:0] second_position;
-  integer                    position;
+  // Every write accepted while inject_arm is high flips the chosen code-word
+  // bits and reports it in the same cycle, so the error unit can drop the arm
+  // before the next write. Positions past the code word flip nothing, and
+  // equal positions with inject_double cancel.
+  reg     [ROW_CODE_W-1:0] inject_mask;
+  integer                  position;
 
   always @* begin
-    first_position  = ecc_inject[INJECT_FIRST_LSB+:INJECT_POS_W];
-    second_position = ecc_inject[INJECT_SECOND_LSB+:INJECT_POS_W];
     for (position = 0; position < ROW_CODE_W; position = position + 1) begin
-      inject_mask_next[position] = (first_position == position[INJECT_POS_W-1:0]) ^
-          (ecc_inject[INJECT_DOUBLE_BIT] && (second_position == position[INJECT_POS_W-1:0]));
+      inject_mask[position] = (inject_bit0 == position[EI_BIT_W-1:0]) ^
+          (inject_double && (inject_bit1 == position[EI_BIT_W-1:0]));
     end
   end
 
-  always @(posedge clk) begin
-    inject_mask_reg <= inject_mask_next;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arm_seen_reg <= 1'b0;
-      armed_reg    <= 1'b0;
-    end else begin
-      arm_seen_reg <= ecc_inject[INJECT_ARM_BIT];
-      if (ecc_inject[INJECT_ARM_BIT] && !arm_seen_reg) begin
-        armed_reg <= 1'b1;
-      end else if (grant[PORT_WRITE]) begin
-        armed_reg <= 1'b0;
-      end
-    end
-  end
+  assign inject_taken_pulse = grant[PORT_WRITE] && inject_arm;
 
   // ===========================================================================
   // RAM access
@@ -172,7 +152,7 @@ module tmg_llr_store (
       .check(write_check)
   );
 
-  assign write_code = {write_check, st_wr_data} ^ (armed_reg ? inject_mask_reg : {ROW_CODE_W{1'b0}});
+  assign write_code = {write_check, st_wr_data} ^ (inject_arm ? inject_mask : {ROW_CODE_W{1'b0}});
 
   always @* begin
     case (1'b1)

@@ -21,5 +21,7 @@ bind tmg_llr_store tmg_llr_store_chk #(
     .ecc_event_valid        (ecc_event_valid),
     .ecc_event_uncorrectable(ecc_event_uncorrectable),
     .ram_ce                 (ram_ce),
-    .ram_we                 (ram_we)
+    .ram_we                 (ram_we),
+    .inject_arm             (inject_arm),
+    .inject_taken_pulse     (inject_taken_pulse)
 );

@@ -1,6 +1,8 @@
 // ---------------------------------------------------------------------------
 // tmg_llr_store_chk.sv : store arbitration and response timing checks
 // ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
 module tmg_llr_store_chk #(
     parameter int RD_LATENCY = 3
 ) (
@@ -21,8 +23,13 @@ module tmg_llr_store_chk #(
     input logic        ecc_event_valid,
     input logic        ecc_event_uncorrectable,
     input logic        ram_ce,
-    input logic        ram_we
+    input logic        ram_we,
+    input logic        inject_arm,
+    input logic        inject_taken_pulse
 );
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -113,5 +120,13 @@ module tmg_llr_store_chk #(
   assert property (disable iff (!checking)
     ecc_event_valid == |(ld_rsp_corrected | ld_rsp_uncorrectable) &&
     ecc_event_uncorrectable == |ld_rsp_uncorrectable);
+
+  // ===========================================================================
+  // Injection
+  // ===========================================================================
+  // Every write accepted while armed takes the injection, in its own cycle
+  a_inject_taken :
+  assert property (disable iff (!checking)
+    inject_taken_pulse == (st_wr_valid && st_wr_ready && inject_arm));
 
 endmodule

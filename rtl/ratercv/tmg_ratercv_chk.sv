@@ -1,6 +1,8 @@
 // ---------------------------------------------------------------------------
 // tmg_ratercv_chk.sv : rate-recovery handshake and accumulator checks
 // ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
 module tmg_ratercv_chk (
     input logic        clk,
     input logic        rst_n,
@@ -41,6 +43,9 @@ module tmg_ratercv_chk (
     input logic [79:0] acc_row_reg,
     input logic [ 4:0] row_mask_reg
 );
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   localparam logic [2:0] STATE_DRAIN = 3'd4;
 

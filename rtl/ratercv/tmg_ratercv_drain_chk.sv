@@ -1,6 +1,8 @@
 // ---------------------------------------------------------------------------
 // tmg_ratercv_drain_chk.sv : de-interleaving drain address checks
 // ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
 module tmg_ratercv_drain_chk (
     input logic        clk,
     input logic        rst_n,
@@ -17,6 +19,9 @@ module tmg_ratercv_drain_chk (
     input logic        st_wr_valid,
     input logic        st_wr_ready
 );
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   default clocking cb @(posedge clk);
   endclocking

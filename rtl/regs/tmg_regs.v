@@ -40,6 +40,11 @@ module tmg_regs (
     wdog_scl,
     wdog_uci,
     ecc_inject,
+    clear_corr_pulse,
+    clear_uncorr_pulse,
+    clear_first_pulse,
+    clear_internal_pulse,
+    clear_wdog_pulse,
     irq,
     hp_ci,
     np_ci,
@@ -57,7 +62,9 @@ module tmg_regs (
     ecc_corr_count,
     ecc_uncorr_count,
     ecc_first,
-    internal_err_count
+    internal_err_count,
+    wdog_count,
+    inject_clear_pulse
 );
 
   `include "tmg_defs.vh"
@@ -104,6 +111,11 @@ module tmg_regs (
   output wire [19:0] wdog_scl;
   output wire [19:0] wdog_uci;
   output wire [31:0] ecc_inject;
+  output wire clear_corr_pulse;
+  output wire clear_uncorr_pulse;
+  output wire clear_first_pulse;
+  output wire clear_internal_pulse;
+  output wire clear_wdog_pulse;
   output wire irq;
 
   // Ring and block state
@@ -124,10 +136,27 @@ module tmg_regs (
   input wire [31:0] ecc_uncorr_count;
   input wire [31:0] ecc_first;
   input wire [31:0] internal_err_count;
+  input wire [31:0] wdog_count;
+  input wire inject_clear_pulse;
 
   localparam integer HI_W = ADDR_W - 32;
   localparam [31:0] SIZE_MIN = RING_SIZE_MIN;
   localparam [31:0] SIZE_MAX = RING_SIZE_MAX;
+
+  // Writable bits of ECC_INJECT
+  localparam [31:0] INJECT_MASK = (32'd1 << EI_ARM_BIT) | (32'd1 << EI_DOUBLE_BIT) |
+      (32'd1 << EI_PERSIST_BIT) | (32'd3 << EI_MEM_LSB) | (32'hFF << EI_BIT0_LSB) |
+      (32'hFF << EI_BIT1_LSB);
+
+  // Pulses to other units
+  localparam integer PULSE_HP_ABORT = 0;
+  localparam integer PULSE_NP_ABORT = 1;
+  localparam integer PULSE_CLEAR_CORR = 2;
+  localparam integer PULSE_CLEAR_UNCORR = 3;
+  localparam integer PULSE_CLEAR_FIRST = 4;
+  localparam integer PULSE_CLEAR_INTERNAL = 5;
+  localparam integer PULSE_CLEAR_WDOG = 6;
+  localparam integer PULSES = 7;
 
   // ===========================================================================
   // Access decode
@@ -183,6 +212,7 @@ module tmg_regs (
   wire hit_ecc_first;
   wire hit_ecc_inject;
   wire hit_internal_err;
+  wire hit_wdog_exp;
   wire mapped;
 
   assign hit_id = aligned && (s_apb_paddr == REG_ID);
@@ -217,6 +247,7 @@ module tmg_regs (
   assign hit_ecc_first = aligned && (s_apb_paddr == REG_ECC_FIRST);
   assign hit_ecc_inject = aligned && (s_apb_paddr == REG_ECC_INJECT);
   assign hit_internal_err = aligned && (s_apb_paddr == REG_INTERNAL_ERR);
+  assign hit_wdog_exp = aligned && (s_apb_paddr == REG_WDOG_EXP);
 
   assign mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
       hit_hp_base_lo || hit_hp_base_hi || hit_hp_size || hit_hp_pi || hit_hp_ci ||
@@ -224,7 +255,7 @@ module tmg_regs (
       hit_cq_base_lo || hit_cq_base_hi || hit_cq_size || hit_cq_pi || hit_cq_ci ||
       hit_bp_shift || hit_bp_stable || hit_bp_osc || hit_bp_noprog || hit_wdog_bp ||
       hit_wdog_scl || hit_wdog_uci || hit_ecc_corr || hit_ecc_uncorr || hit_ecc_first ||
-      hit_ecc_inject || hit_internal_err;
+      hit_ecc_inject || hit_internal_err || hit_wdog_exp;
 
   // ===========================================================================
   // Registers
@@ -332,12 +363,41 @@ module tmg_regs (
   wire        write_ok;
   wire        write_change;
 
-  assign write_ok       = write_access && !error_reg;
-  assign write_change   = write_ok && strobe_any;
+  assign write_ok     = write_access && !error_reg;
+  assign write_change = write_ok && strobe_any;
 
-  // CTRL has no write error, so its abort bits skip the error decode
-  assign hp_abort_pulse = write_access && hit_ctrl && write_data[CTRL_HP_ABORT_BIT];
-  assign np_abort_pulse = write_access && hit_ctrl && write_data[CTRL_NP_ABORT_BIT];
+  // Abort and clear pulses are decoded in the setup phase and leave from
+  // flops in the access phase of their write, which keeps the APB address
+  // decode off every path into another unit. CTRL and the counters have no
+  // write error, so these skip the error decode.
+  wire [PULSES-1:0] pulse_decode;
+  reg  [PULSES-1:0] pulse_reg;
+
+  assign pulse_decode[PULSE_HP_ABORT] = hit_ctrl && write_data[CTRL_HP_ABORT_BIT];
+  assign pulse_decode[PULSE_NP_ABORT] = hit_ctrl && write_data[CTRL_NP_ABORT_BIT];
+  assign pulse_decode[PULSE_CLEAR_CORR] = hit_ecc_corr && strobe_any;
+  assign pulse_decode[PULSE_CLEAR_UNCORR] = hit_ecc_uncorr && strobe_any;
+  assign pulse_decode[PULSE_CLEAR_FIRST] = hit_ecc_first && write_data[EF_VALID_BIT];
+  assign pulse_decode[PULSE_CLEAR_INTERNAL] = hit_internal_err && strobe_any;
+  assign pulse_decode[PULSE_CLEAR_WDOG] = hit_wdog_exp && strobe_any;
+
+  // A write held in its access phase through a reset completes in the first
+  // cycle after it, so the reset loads the decode of such a transfer.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pulse_reg <= (s_apb_psel && s_apb_pwrite) ? pulse_decode : {PULSES{1'b0}};
+    end else begin
+      pulse_reg <= (s_apb_psel && !s_apb_penable && s_apb_pwrite) ? pulse_decode : {PULSES{1'b0}};
+    end
+  end
+
+  assign hp_abort_pulse = pulse_reg[PULSE_HP_ABORT];
+  assign np_abort_pulse = pulse_reg[PULSE_NP_ABORT];
+  assign clear_corr_pulse = pulse_reg[PULSE_CLEAR_CORR];
+  assign clear_uncorr_pulse = pulse_reg[PULSE_CLEAR_UNCORR];
+  assign clear_first_pulse = pulse_reg[PULSE_CLEAR_FIRST];
+  assign clear_internal_pulse = pulse_reg[PULSE_CLEAR_INTERNAL];
+  assign clear_wdog_pulse = pulse_reg[PULSE_CLEAR_WDOG];
 
   // Set-up pulses leave one cycle after the write to keep the APB inputs off
   // the paths into the command processor. The ring is disabled, and the next
@@ -422,10 +482,9 @@ module tmg_regs (
       bp_stable_reg  <= 6'd2;
       bp_osc_reg     <= 6'd2;
       bp_noprog_reg  <= 6'd4;
-      wdog_bp_reg    <= 20'h01000;
+      wdog_bp_reg    <= 20'h02000;
       wdog_scl_reg   <= 20'h02000;
-      wdog_uci_reg   <= 20'h04000;
-      ecc_inject_reg <= 32'd0;
+      wdog_uci_reg   <= 20'h10000;
     end else if (write_change) begin
       if (hit_irq_enable) begin
         irq_enable_reg <= (irq_enable_reg & ~byte_mask[IRQ_W-1:0]) | (s_apb_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
@@ -499,9 +558,31 @@ module tmg_regs (
       if (hit_wdog_uci) begin
         wdog_uci_reg <= (wdog_uci_reg & ~byte_mask[19:0]) | (s_apb_pwdata[19:0] & byte_mask[19:0]);
       end
-      if (hit_ecc_inject) begin
-        ecc_inject_reg <= (ecc_inject_reg & ~byte_mask[31:0]) | (s_apb_pwdata[31:0] & byte_mask[31:0]);
-      end
+    end
+  end
+
+  // ===========================================================================
+  // Injection register
+  // ===========================================================================
+  // The error unit clears ARM after a once-mode injection. A write of the
+  // byte holding ARM in the same cycle wins, so software can re-arm at once.
+  wire [31:0] inject_write_mask;
+  reg  [31:0] ecc_inject_next;
+
+  assign inject_write_mask = (write_change && hit_ecc_inject) ? (byte_mask & INJECT_MASK) : 32'd0;
+
+  always @(*) begin
+    ecc_inject_next = (ecc_inject_reg & ~inject_write_mask) | (s_apb_pwdata & inject_write_mask);
+    if (inject_clear_pulse && !inject_write_mask[EI_ARM_BIT]) begin
+      ecc_inject_next[EI_ARM_BIT] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_inject_reg <= 32'd0;
+    end else begin
+      ecc_inject_reg <= ecc_inject_next;
     end
   end
 
@@ -555,6 +636,7 @@ module tmg_regs (
       hit_ecc_first:    read_data = ecc_first;
       hit_ecc_inject:   read_data = ecc_inject_reg;
       hit_internal_err: read_data = internal_err_count;
+      hit_wdog_exp:     read_data = wdog_count;
       default:          read_data = 32'd0;
     endcase
   end

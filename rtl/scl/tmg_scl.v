@@ -591,6 +591,7 @@ module tmg_scl (
   wire                      list_idle;
   wire [         PATHS-1:0] slot_valid;
   wire [    PATHS*PM_W-1:0] slot_metric;
+  wire [          PM_W-1:0] metric_offset;
   wire [PATHS*RNTI_MAX-1:0] alive;
   wire [        PATH_W-1:0] best_path;
   wire [      INFO_MAX-1:0] best_bits;
@@ -632,6 +633,7 @@ module tmg_scl (
       .idle            (list_idle),
       .slot_valid      (slot_valid),
       .slot_metric     (slot_metric),
+      .metric_offset   (metric_offset),
       .slot_origin     (),
       .sort_event      (),
       .sort_index      ()
@@ -716,6 +718,7 @@ module tmg_scl (
       .rnti           (rnti_reg),
       .slot_valid     (slot_valid),
       .slot_metric    (slot_metric),
+      .metric_offset  (metric_offset),
       .slot_alive     (alive),
       .rd_path        (best_path),
       .rd_bits        (best_bits),

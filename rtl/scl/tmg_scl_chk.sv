@@ -3,6 +3,8 @@
 // ---------------------------------------------------------------------------
 `default_nettype none
 
+`include "tmg_chk.svh"
+
 module tmg_scl_chk #(
     parameter int PATHS     = 8,
     parameter int PATH_W    = 3,
@@ -52,11 +54,14 @@ module tmg_scl_chk #(
     input logic [              PATHS-1:0] sort_out_mask
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   property held(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -72,16 +77,16 @@ module tmg_scl_chk #(
   else $error("result withdrawn or changed before acceptance");
 
   table_not_at_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_valid && job_valid && job_ready))
+  assert property (@(posedge clk) !(tbl_valid && job_valid && job_ready))
   else $error("table write in the cycle that swaps the sets");
 
   response_expected :
   assert property (
-    @(posedge clk) disable iff (!rst_n) ld_rsp_valid |-> (response_count < request_count))
+    @(posedge clk) ld_rsp_valid |-> (response_count < request_count))
   else $error("store response without an outstanding request");
 
   ready_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !busy)
+  assert property (@(posedge clk) job_ready |-> !busy)
   else $error("job accepted while busy");
 
   // One result per accepted job
@@ -93,14 +98,14 @@ module tmg_scl_chk #(
   end
 
   result_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> open_job)
+  assert property (@(posedge clk) res_valid |-> open_job)
   else $error("result without an accepted job");
   one_job_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) (job_valid && job_ready) |-> !open_job)
+  assert property (@(posedge clk) (job_valid && job_ready) |-> !open_job)
   else $error("second job accepted before the first result");
   abort_bound :
   assert property (
-    @(posedge clk) disable iff (!rst_n) (abort_pulse && busy && !res_valid) |-> ##[1:ABORT_MAX] res_valid)
+    @(posedge clk) (abort_pulse && busy && !res_valid) |-> ##[1:ABORT_MAX] res_valid)
   else $error("aborted job returned no result in time");
 
   // ===========================================================================
@@ -156,7 +161,7 @@ module tmg_scl_chk #(
 
   write_names_own_block :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk)
     (wr_valid && (wr_stage >= 1) && (wr_stage <= STAGES)) |=> &own_after_write)
   else $error("a step write left a pointer on another path's rewritten block");
 
@@ -170,11 +175,11 @@ module tmg_scl_chk #(
   end
 
   no_alias :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_read == '0)
+  assert property (@(posedge clk) stale_read == '0)
   else $error("a live path read a block overwritten after its pointer was set");
 
   finishes_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(copy_valid && (wr_valid || rate0_finish)))
+  assert property (@(posedge clk) !(copy_valid && (wr_valid || rate0_finish)))
   else $error("leaf finish in the cycle of a step write");
 
   // ===========================================================================
@@ -232,13 +237,13 @@ module tmg_scl_chk #(
   end
 
   sorter_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_valid |-> ordered)
+  assert property (@(posedge clk) sort_valid |-> ordered)
   else $error("survivors out of order or past the list size");
   sorter_true :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_valid |-> complete)
+  assert property (@(posedge clk) sort_valid |-> complete)
   else $error("survivor metric differs from its candidate");
   sorter_smallest :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_valid |-> smallest)
+  assert property (@(posedge clk) sort_valid |-> smallest)
   else $error("a smaller valid candidate was left out");
 
 endmodule

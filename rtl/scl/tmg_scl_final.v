@@ -22,6 +22,7 @@ module tmg_scl_final #(
     input  wire [RNTIS*RNTI_W-1:0] rnti,
     input  wire [       PATHS-1:0] slot_valid,
     input  wire [  PATHS*PM_W-1:0] slot_metric,
+    input  wire [        PM_W-1:0] metric_offset,
     input  wire [ PATHS*RNTIS-1:0] slot_alive,
     output wire [      PATH_W-1:0] rd_path,
     input  wire [        INFO-1:0] rd_bits,
@@ -46,6 +47,7 @@ module tmg_scl_final #(
   reg     [       2:0] state_reg;
   reg     [PATH_W-1:0] best_reg;
   reg     [  PM_W-1:0] metric_reg;
+  reg     [  PM_W-1:0] restored_metric_reg;
   reg     [       1:0] rnti_index_reg;
   reg     [  INFO-1:0] bits_reg;
   reg     [ A_MAX-1:0] payload_reg;
@@ -129,6 +131,17 @@ module tmg_scl_final #(
   always @(posedge clk) begin
     if (state_reg == STATE_READ) begin
       bits_reg <= rd_bits;
+    end
+  end
+
+  // Normalization offsets added back, one cycle after the choice
+  wire [PM_W:0] restored_metric;
+
+  assign restored_metric = {1'b0, metric_reg} + {1'b0, metric_offset};
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_READ) begin
+      restored_metric_reg <= restored_metric[PM_W] ? {PM_W{1'b1}} : restored_metric[PM_W-1:0];
     end
   end
 
@@ -216,7 +229,7 @@ module tmg_scl_final #(
   assign done           = (state_reg == STATE_DONE);
   assign found          = found_reg;
   assign rnti_index     = found_reg ? rnti_index_reg : 2'd0;
-  assign metric         = found_reg ? metric_reg : {PM_W{1'b0}};
+  assign metric         = found_reg ? restored_metric_reg : {PM_W{1'b0}};
   assign payload        = found_reg ? payload_reg : {A_MAX{1'b0}};
   assign internal_error = internal_error_reg;
 

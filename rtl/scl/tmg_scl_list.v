@@ -45,6 +45,7 @@ module tmg_scl_list #(
     // slot state
     output wire [        PATHS-1:0] slot_valid,
     output wire [   PATHS*PM_W-1:0] slot_metric,
+    output wire [         PM_W-1:0] metric_offset,
     output wire [ PATHS*PATH_W-1:0] slot_origin,
     // sort observation
     output wire                     sort_event,
@@ -416,6 +417,24 @@ module tmg_scl_list #(
       valid_reg <= valid_reg & ~kill_mask;
     end
   end
+
+  // Sum of every normalization of the job, so that the reported metric can
+  // be given without it. Saturation at the metric limit is enough, because
+  // the reported value saturates there too.
+  reg  [PM_W-1:0] offset_reg;
+  wire [  PM_W:0] offset_sum;
+
+  assign offset_sum = {1'b0, offset_reg} + {1'b0, sorter_metric[0+:PM_W]};
+
+  always @(posedge clk) begin
+    if (start) begin
+      offset_reg <= {PM_W{1'b0}};
+    end else if (sorted) begin
+      offset_reg <= offset_sum[PM_W] ? METRIC_MAX : offset_sum[PM_W-1:0];
+    end
+  end
+
+  assign metric_offset = offset_reg;
 
   always @(posedge clk) begin
     if (start) begin

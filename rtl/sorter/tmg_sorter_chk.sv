@@ -2,6 +2,8 @@
 // tmg_sorter_chk.sv : the sorter keeps the L smallest candidates in order
 // ---------------------------------------------------------------------------
 
+`include "tmg_chk.svh"
+
 module tmg_sorter_chk #(
     parameter int LANES    = 16,
     parameter int OUTPUTS  = 8,
@@ -21,6 +23,9 @@ module tmg_sorter_chk #(
     input logic [OUTPUTS*METRIC_W-1:0] out_metric,
     input logic [         OUTPUTS-1:0] out_mask
 );
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   localparam int KEY_W = METRIC_W + INDEX_W;
 
@@ -87,19 +92,19 @@ module tmg_sorter_chk #(
   // Assertions
   // ===========================================================================
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid)
+  assert property (@(posedge clk) in_valid |-> ##LATENCY out_valid)
   else $error("input valid not followed by output valid");
 
   a_no_spurious_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY))
+  assert property (@(posedge clk) out_valid |-> $past(in_valid, LATENCY))
   else $error("output valid without an input");
 
   a_mask_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_mask == '0)
+  assert property (@(posedge clk) !out_valid |-> out_mask == '0)
   else $error("output mask set without output valid");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
                    out_valid |-> out_mask == (OUTPUTS'(1) << expected_count(
       $past(in_mask, LATENCY), $past(in_list_log2, LATENCY)
   )) - 1'b1)
@@ -115,19 +120,19 @@ module tmg_sorter_chk #(
     );
 
   a_members :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> members_ok(
+  assert property (@(posedge clk) out_valid |-> members_ok(
       $past(in_metric, LATENCY), $past(in_mask, LATENCY), out_index, out_metric, out_mask
   ))
   else $error("an output is not a valid lane with its own metric");
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> order_ok(
+  assert property (@(posedge clk) out_valid |-> order_ok(
       out_index, out_metric, out_mask
   ))
   else $error("outputs out of order");
 
   a_keeps_smallest :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> smallest_ok(
+  assert property (@(posedge clk) out_valid |-> smallest_ok(
       $past(in_metric, LATENCY), $past(in_mask, LATENCY), out_index, out_metric, out_mask
   ))
   else $error("a smaller valid lane was left out");

@@ -252,13 +252,89 @@ module tmg_top #(
   wire                     scl_busy;
 
   // ===========================================================================
-  // Interrupt events
+  // Error unit
   // ===========================================================================
-  // The error unit is not part of this build, so its counters read 0.
-  assign event_pulse = cmd_event_pulse
-                     | ({{(IRQ_W-1){1'b0}}, ecc_event_valid & ecc_event_uncorrectable} << IRQ_ECC_UNCORR_BIT)
-                     | ({{(IRQ_W-1){1'b0}}, ecc_event_valid & ~ecc_event_uncorrectable} << IRQ_ECC_CORR_BIT)
-                     | ({{(IRQ_W-1){1'b0}}, scl_internal_err_pulse} << IRQ_INTERNAL_BIT);
+  wire                     clear_corr_pulse;
+  wire                     clear_uncorr_pulse;
+  wire                     clear_first_pulse;
+  wire                     clear_internal_pulse;
+  wire                     clear_wdog_pulse;
+  wire                     inject_clear_pulse;
+  wire                     store_inject_arm;
+  wire                     cache_inject_arm;
+  wire                     inject_double;
+  wire [              7:0] inject_bit0;
+  wire [              7:0] inject_bit1;
+  wire                     store_inject_taken_pulse;
+  wire                     cache_inject_taken_pulse;
+  wire                     cache_ecc_valid;
+  wire                     cache_ecc_uncorrectable;
+  wire [        OCC_W-1:0] cache_ecc_entry;
+  wire [              8:0] cache_ecc_syndrome;
+  wire                     cmd_internal_err_pulse;
+  wire                     bp_internal_err_pulse;
+  wire                     bp_wdog_pulse;
+  wire                     scl_wdog_pulse;
+  wire                     uci_wdog_pulse;
+  wire [             31:0] ecc_corr_count;
+  wire [             31:0] ecc_uncorr_count;
+  wire [             31:0] ecc_first;
+  wire [             31:0] internal_err_count;
+  wire [             31:0] wdog_count;
+  wire [        IRQ_W-1:0] err_event_pulse;
+  wire [     ERR_SRCS-1:0] internal_err_pulses;
+  wire [     ERR_SRCS-1:0] wdog_pulses;
+
+  assign internal_err_pulses = {cmd_internal_err_pulse, bp_internal_err_pulse, scl_internal_err_pulse};
+  assign wdog_pulses         = {uci_wdog_pulse, bp_wdog_pulse, scl_wdog_pulse};
+  assign event_pulse         = cmd_event_pulse | err_event_pulse;
+
+  // Sources of units not wired yet
+  assign cache_ecc_valid          = 1'b0;
+  assign cache_ecc_uncorrectable  = 1'b0;
+  assign cache_ecc_entry          = {OCC_W{1'b0}};
+  assign cache_ecc_syndrome       = 9'd0;
+  assign cache_inject_taken_pulse = 1'b0;
+  assign cmd_internal_err_pulse   = 1'b0;
+  assign bp_internal_err_pulse    = 1'b0;
+  assign bp_wdog_pulse            = 1'b0;
+  assign scl_wdog_pulse           = 1'b0;
+  assign uci_wdog_pulse           = 1'b0;
+
+  tmg_err u_err (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .store_ecc_valid         (ecc_event_valid),
+      .store_ecc_uncorrectable (ecc_event_uncorrectable),
+      .store_ecc_addr          (ecc_event_addr),
+      .store_ecc_syndrome      ({1'b0, ecc_event_syndrome}),
+      .cache_ecc_valid         (cache_ecc_valid),
+      .cache_ecc_uncorrectable (cache_ecc_uncorrectable),
+      .cache_ecc_entry         (cache_ecc_entry),
+      .cache_ecc_syndrome      (cache_ecc_syndrome),
+      .internal_err_pulse      (internal_err_pulses),
+      .wdog_pulse              (wdog_pulses),
+      .clear_corr_pulse        (clear_corr_pulse),
+      .clear_uncorr_pulse      (clear_uncorr_pulse),
+      .clear_first_pulse       (clear_first_pulse),
+      .clear_internal_pulse    (clear_internal_pulse),
+      .clear_wdog_pulse        (clear_wdog_pulse),
+      .ecc_inject              (ecc_inject),
+      .inject_clear_pulse      (inject_clear_pulse),
+      .store_inject_arm        (store_inject_arm),
+      .cache_inject_arm        (cache_inject_arm),
+      .inject_double           (inject_double),
+      .inject_bit0             (inject_bit0),
+      .inject_bit1             (inject_bit1),
+      .store_inject_taken_pulse(store_inject_taken_pulse),
+      .cache_inject_taken_pulse(cache_inject_taken_pulse),
+      .ecc_corr_count          (ecc_corr_count),
+      .ecc_uncorr_count        (ecc_uncorr_count),
+      .ecc_first               (ecc_first),
+      .internal_err_count      (internal_err_count),
+      .wdog_count              (wdog_count),
+      .event_pulse             (err_event_pulse)
+  );
 
   // ===========================================================================
   // Register file
@@ -314,10 +390,17 @@ module tmg_top #(
       .fatal             (fatal),
       .cq_full           (cq_full),
       .event_pulse       (event_pulse),
-      .ecc_corr_count    (32'd0),
-      .ecc_uncorr_count  (32'd0),
-      .ecc_first         (32'd0),
-      .internal_err_count(32'd0)
+      .ecc_corr_count    (ecc_corr_count),
+      .ecc_uncorr_count  (ecc_uncorr_count),
+      .ecc_first         (ecc_first),
+      .internal_err_count(internal_err_count),
+      .wdog_count        (wdog_count),
+      .clear_corr_pulse  (clear_corr_pulse),
+      .clear_uncorr_pulse(clear_uncorr_pulse),
+      .clear_first_pulse (clear_first_pulse),
+      .clear_internal_pulse(clear_internal_pulse),
+      .clear_wdog_pulse  (clear_wdog_pulse),
+      .inject_clear_pulse(inject_clear_pulse)
   );
 
   // ===========================================================================
@@ -619,7 +702,11 @@ module tmg_top #(
       .ecc_event_uncorrectable(ecc_event_uncorrectable),
       .ecc_event_addr         (ecc_event_addr),
       .ecc_event_syndrome     (ecc_event_syndrome),
-      .ecc_inject             (ecc_inject)
+      .inject_arm             (store_inject_arm),
+      .inject_double          (inject_double),
+      .inject_bit0            (inject_bit0),
+      .inject_bit1            (inject_bit1),
+      .inject_taken_pulse     (store_inject_taken_pulse)
   );
 
   // ===========================================================================

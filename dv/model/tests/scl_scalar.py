@@ -58,6 +58,7 @@ class ScalarScl:
         first.alive = (1 << len(self.rntis)) - 1
         self.paths = [first] + [None] * (list_size - 1)
         self.offset = 0
+        self.total = 0
         self.trace = []
         self.stopped = False
 
@@ -105,6 +106,7 @@ class ScalarScl:
             record.append((j, index // 2, index, value))
         self.paths = new_paths
         self.offset = chosen[0][0]
+        self.total += chosen[0][0]
         self.trace.append(("sort", leaf, step, tuple(
             (j, parent, index, value - self.offset, new_paths[j].alive)
             for j, parent, index, value in record), ()))
@@ -269,4 +271,6 @@ class ScalarScl:
             return None
         best = min(self.live(), key=lambda s: (self.paths[s].metric, s))
         path = self.paths[best]
-        return best, path.metric - self.offset, path.alive, path.info
+        # reported metric: every normalization added back, saturated
+        reported = min(METRIC_MAX, path.metric - self.offset + self.total)
+        return best, reported, path.alive, path.info

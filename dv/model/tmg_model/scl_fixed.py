@@ -181,6 +181,7 @@ class _Decoder:
         self.alpha = {0: llr6.astype(np.int16)[:, None, :]}
         self.left = {}
         self.metric = np.zeros((B, L), dtype=np.int64)
+        self.offset = np.zeros(B, dtype=np.int64)
         self.valid = np.zeros((B, L), dtype=bool)
         self.valid[:, 0] = True
         self.info_bits = np.zeros((B, L, tables.K), dtype=np.uint8)
@@ -228,6 +229,7 @@ class _Decoder:
         self._gather(parents, depth, leaf_state)
         self.valid = chosen < INVALID
         best = chosen[:, :1]
+        self.offset = self.offset + best[:, 0]
         self.metric = np.where(self.valid, chosen - best, 0)
         if self.keep_trace:
             self._record("sort", leaf, step, parents[0], order[0])
@@ -391,7 +393,8 @@ class _Decoder:
         rows = np.arange(B)
         bits = self.info_bits[rows, slot]
         alive = self.alive[rows, slot]
-        metric = self.metric[rows, slot]
+        # reported metric: normalization offsets added back, saturated
+        metric = np.minimum(self.metric[rows, slot] + self.offset, METRIC_MAX)
 
         payload = np.zeros((B, tables.A), dtype=np.uint8)
         payload_entries = np.flatnonzero(~tables.is_crc)

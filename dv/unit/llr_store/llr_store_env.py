@@ -37,10 +37,6 @@ def syndrome_of(positions):
     return syndrome
 
 
-def inject_word(arm, double, first, second):
-    return (arm & 1) | ((double & 1) << 1) | ((first & 0xFF) << 8) | ((second & 0xFF) << 16)
-
-
 class StoreBench:
     """Three random requesters around the store and a cycle-exact scoreboard."""
 
@@ -66,15 +62,14 @@ class StoreBench:
         self.running = False
         self.errors = []
         self.arm_request = None
-        self.arm_step = 0
-        self.arm_active_cycle = None
+        self.arm_driven = False
 
     async def start(self):
         dut = self.dut
         Clock(dut.clk, PERIOD_NS, unit="ns").start()
         dut.rst_n.value = 0
         self._idle_inputs()
-        dut.ecc_inject.value = 0
+        self._drive_arm(0, 0, 0, 0)
         start_soon(self._clock_loop())
         await self.reset(4)
 
@@ -101,6 +96,11 @@ class StoreBench:
         self.wait = [0, 0, 0]
         self.dut.st_wr_valid.value = 0
         self.dut.ld_req_valid.value = 0
+        # Reset also clears the injection register
+        self.arm_request = None
+        self.arm_driven = False
+        self.pending_flips = None
+        self._drive_arm(0, 0, 0, 0)
 
     # -----------------------------------------------------------------------
     # Scoreboard and drivers, once a cycle
@@ -138,15 +138,21 @@ class StoreBench:
             else:
                 self.wait[port] = 0
 
-        # Write accepted: the RAM holds the row with the armed flips
-        if wr_valid and wr_ready:
+        # Write accepted: the RAM holds the row with the armed flips, and the
+        # store reports the injection in the same cycle
+        taken = int(dut.inject_taken_pulse.value)
+        write_taken = bool(wr_valid and wr_ready)
+        if taken != int(write_taken and self.arm_driven):
+            self.fail(f"inject_taken_pulse {taken} with write {int(write_taken)} "
+                      f"and arm {int(self.arm_driven)}")
+        if write_taken:
             address = (int(dut.st_wr_slot.value) << 5) | int(dut.st_wr_row.value)
             self.memory[address] = int(dut.st_wr_data.value)
             flips = []
-            if self.arm_active_cycle is not None and self.cycle >= self.arm_active_cycle:
+            if self.arm_driven:
                 flips = self.pending_flips
                 self.pending_flips = None
-                self.arm_active_cycle = None
+                self.arm_driven = False
             self.flips[address] = flips
             self.writes.popleft()
 
@@ -277,32 +283,35 @@ class StoreBench:
         self.loads[loader].append(address)
         await self.quiesce()
 
+    def _drive_arm(self, arm, double, first, second):
+        dut = self.dut
+        dut.inject_arm.value = arm
+        dut.inject_double.value = double
+        dut.inject_bit0.value = first
+        dut.inject_bit1.value = second
+
     def _drive_inject(self):
-        # The register is written to 0 for a cycle and then armed. The store
-        # takes the arm on the rising edge and injects into writes accepted
-        # from the second edge after the register changed.
-        if self.arm_request is None:
-            return
-        double, first, second = self.arm_request
-        if self.arm_step == 0:
-            self.dut.ecc_inject.value = inject_word(0, double, first, second)
-            self.arm_step = 1
-        else:
-            self.dut.ecc_inject.value = inject_word(1, double, first, second)
+        # Once-mode injection as the error unit and the register file drive
+        # it: the arm is high from the cycle after the request until the write
+        # that takes it, and low from the cycle after that write.
+        if self.arm_request is not None:
+            double, first, second = self.arm_request
+            self._drive_arm(1, double, first, second)
             flips = [first] + ([second] if double else [])
             flips = [position for position in flips if position < CODE_W]
             if double and first == second:
                 flips = []
             self.pending_flips = flips
-            self.arm_active_cycle = self.cycle + 2
+            self.arm_driven = True
             self.arm_request = None
-            self.arm_step = 0
+        elif not self.arm_driven:
+            self.dut.inject_arm.value = 0
 
     async def arm(self, double, first, second):
         """Arms an injection into the next write and waits until it is armed."""
-        assert self.arm_request is None and self.arm_active_cycle is None
+        assert self.arm_request is None and not self.arm_driven
         self.arm_request = (double, first, second)
         await self.cycles(4)
 
     def injection_pending(self):
-        return self.arm_request is not None or self.arm_active_cycle is not None
+        return self.arm_request is not None or self.arm_driven
