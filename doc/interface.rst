@@ -90,9 +90,11 @@ Port                   Dir    Width       Description
 ---------
 
 ``rst_n`` is sampled on the rising edge of ``clk`` and resets every control register
-of the block. While ``rst_n`` is low, ``s_apb_pready`` is low, every AXI ``VALID``
-output and every AXI ``READY`` output is low, and ``irq`` is low, so no port accepts
-or offers a transfer. An APB access whose setup phase is the first cycle after
+of the block. From the first edge that samples ``rst_n`` low until the first edge that
+samples it high, ``s_apb_pready`` is low, every AXI ``VALID`` output and every AXI
+``READY`` output is low, and ``irq`` is low, so no port accepts or offers a transfer.
+The outputs are registered, so in the cycle before that first edge they may still show
+the state from before the reset. An APB access whose setup phase is the first cycle after
 ``rst_n`` rises completes normally, with the reset values of section 3.
 
 ``rst_n`` is also the reset of the attached AXI interconnect and memory. No response
@@ -307,6 +309,11 @@ Bits   Field         Description
 9:0    ``WHERE``     Store: slot in bits 7:5, row in bits 4:0. Cache: entry in bits 5:0
 =====  ============  =================================================================
 
+The error unit registers every event once, so a count, ``ECC_FIRST`` and the interrupt
+cause follow the error by one cycle, and an event in the setup or access cycle of a
+clearing write is counted after the clear. A write with ``PSTRB`` of zero clears nothing,
+and ``ECC_FIRST`` is cleared only by a write with ``PSTRB[3]`` set and bit 31 at 1. When
+both memories report an error in one cycle, both are counted and the store's is captured.
 A follower whose final recheck fails counts an ``INTERNAL_ERR`` and a cache event of
 ``ECC_UNCORR``. ``ECC_INJECT`` flips chosen bits of the SECDED code word of the next write to
 a chosen memory. Its fields are given in the following table. Injection is off at reset.
@@ -323,7 +330,10 @@ Bits   Field         Description
 23:16  ``BIT1``      Second code-word bit, with ``DOUBLE``
 =====  ============  =================================================================
 
-The store's code word is data bits 0 to 95 followed by check bits 96 to 103.
+The store's code word is data bits 0 to 95 followed by check bits 96 to 103. A bit
+position outside the code word flips nothing, and with ``DOUBLE`` and ``BIT1`` equal to
+``BIT0`` the two flips cancel. A write of ``ECC_INJECT`` with ``PSTRB[0]`` in the cycle in
+which the block clears ``ARM`` wins.
 
 4. Descriptors
 ==============
@@ -447,7 +457,8 @@ A record is written in two steps, so that a poller never sees a half-written rec
 first all 32 bytes with the phase bit inverted (the value the slot held on the previous
 pass), then, after that write's response, the first 32-bit word again with the correct
 phase bit (a one-beat burst with ``WSTRB`` = 0x000F). ``IRQ_STATUS.RECORD`` rises after
-the second write's response. ``CQ_PI`` advances after the second response. The phase is
+the second write's response, at most 4 cycles after the cycle in which that response is
+accepted on the B channel. ``CQ_PI`` advances after the second response. The phase is
 1 on the first pass over the ring and inverts at each wrap, so firmware that initializes
 the ring to zero sees a new record when the phase bit differs from its previous pass.
 

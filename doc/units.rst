@@ -40,7 +40,11 @@ full byte addresses, ``*_size`` entry counts.
    input                    hp_busy, np_busy, hp_drained, np_drained
    input                    hp_aborting, np_aborting, halted, fatal, cq_full
    input  [IRQ_W-1:0]       event_pulse        // bit positions IRQ_*_BIT
-   input  [31:0]            ecc_corr_count, ecc_uncorr_count, ecc_first, internal_err_count
+   input  [31:0]            ecc_corr_count, ecc_uncorr_count, ecc_first, internal_err_count,
+                            wdog_count
+   input                    inject_clear_pulse  // once-mode injection done: ARM to 0
+   output                   clear_corr_pulse, clear_uncorr_pulse, clear_first_pulse,
+                            clear_internal_pulse, clear_wdog_pulse
 
 3. tmg_cmd
 ==========
@@ -221,7 +225,11 @@ The store's ports are given in the following listing. Loader 0 is the SCL engine
    output                   ecc_event_uncorrectable
    output [STORE_ADDR_W-1:0] ecc_event_addr
    output [ROW_CHECK_W-1:0] ecc_event_syndrome
-   input  [31:0]            ecc_inject
+   input                    inject_arm
+   input                    inject_double
+   input  [7:0]             inject_bit0
+   input  [7:0]             inject_bit1
+   output                   inject_taken_pulse
 
 8. tmg_codecon
 ==============
@@ -407,8 +415,8 @@ The error unit's ports are given in the following listing.
    input                    cache_ecc_uncorrectable
    input  [OCC_W-1:0]       cache_ecc_entry
    input  [8:0]             cache_ecc_syndrome
-   input  [2:0]             internal_err_pulse   // SCL, BP, follower recheck
-   input  [2:0]             wdog_pulse           // BP, SCL, UCI
+   input  [2:0]             internal_err_pulse   // SCL, BP, follower recheck (bit 0 first)
+   input  [2:0]             wdog_pulse           // SCL, BP, UCI
    input                    clear_corr_pulse     // register writes
    input                    clear_uncorr_pulse
    input                    clear_first_pulse

@@ -39,6 +39,7 @@
 #define TMG_REG_ECC_FIRST       0x0A8u
 #define TMG_REG_ECC_INJECT      0x0ACu
 #define TMG_REG_INTERNAL_ERR    0x0B0u
+#define TMG_REG_WDOG_EXP        0x0B4u
 
 #define TMG_ID_VALUE            0x544D4701u
 
@@ -47,14 +48,31 @@
 #define TMG_BP_STABLE_RESET     0x2u
 #define TMG_BP_OSC_RESET        0x2u
 #define TMG_BP_NOPROG_RESET     0x4u
-#define TMG_WDOG_BP_RESET       0x01000u
+#define TMG_WDOG_BP_RESET       0x02000u
 #define TMG_WDOG_SCL_RESET      0x02000u
-#define TMG_WDOG_UCI_RESET      0x04000u
+#define TMG_WDOG_UCI_RESET      0x10000u
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
 #define TMG_BP_THRESHOLD_MASK   0x0000003Fu
 #define TMG_WDOG_MASK           0x000FFFFFu
+
+/* ===========================================================================
+ * Error unit: ECC_FIRST and ECC_INJECT
+ * =========================================================================== */
+#define TMG_ECC_FIRST_VALID     (1u << 31)  /* write 1 to clear the capture */
+#define TMG_ECC_FIRST_UNCORR    (1u << 30)
+#define TMG_ECC_FIRST_MEM(v)    (((v) >> 28) & 0x3u)
+#define TMG_ECC_FIRST_SYND(v)   (((v) >> 16) & 0x1FFu)
+#define TMG_ECC_FIRST_WHERE(v)  ((v) & 0x3FFu)
+#define TMG_ECC_MEM_STORE       0u
+#define TMG_ECC_MEM_CACHE       1u
+#define TMG_ECC_INJECT_ARM      (1u << 0)
+#define TMG_ECC_INJECT_DOUBLE   (1u << 1)
+#define TMG_ECC_INJECT_PERSIST  (1u << 2)
+#define TMG_ECC_INJECT_MEM(m)   (((m) & 0x3u) << 4)
+#define TMG_ECC_INJECT_BIT0(b)  (((b) & 0xFFu) << 8)
+#define TMG_ECC_INJECT_BIT1(b)  (((b) & 0xFFu) << 16)
 
 /* ===========================================================================
  * CTRL
