@@ -98,8 +98,13 @@ module tmg_dma_rd_client #(
     end
   end
 
+  // Reset, because the request's length reaches the scheduler's decisions
+  // through the burst count.
   always @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      hold_addr_reg  <= {ADDR_WIDTH{1'b0}};
+      hold_bytes_reg <= {BYTES_W{1'b0}};
+    end else if (accept) begin
       hold_addr_reg  <= req_addr;
       hold_bytes_reg <= req_bytes;
     end

@@ -31,6 +31,10 @@ module tmg_dma_split #(
   reg  [    BEATS_W-1:0] remain_reg;
   reg  [    BEATS_W-1:0] remain_next;
   reg  [            4:0] len_reg;
+  reg  [BEAT_ADDR_W-1:0] step_addr_reg;
+  reg  [BEAT_ADDR_W-1:0] step_addr_next;
+  reg  [    BEATS_W-1:0] step_remain_reg;
+  reg  [    BEATS_W-1:0] step_remain_next;
   reg  [            4:0] len_next;
   reg  [            3:0] len_m1_reg;
   reg  [            3:0] len_m1_next;
@@ -60,6 +64,8 @@ module tmg_dma_split #(
     addr_next   = addr_reg;
     remain_next = remain_reg;
     len_next    = len_reg;
+    step_addr_next   = step_addr_reg;
+    step_remain_next = step_remain_reg;
     len_m1_next = len_m1_reg;
     last_next   = last_reg;
     if (load) begin
@@ -72,10 +78,12 @@ module tmg_dma_split #(
       len_next    = len_calc;
       len_m1_next = len_calc[3:0] - 4'd1;
       last_next   = fits_page;
+      step_addr_next   = addr_reg + {{(BEAT_ADDR_W - 5) {1'b0}}, len_calc};
+      step_remain_next = remain_reg - {{(BEATS_W - 5) {1'b0}}, len_calc};
     end else if (take) begin
       sized_next  = 1'b0;
-      addr_next   = addr_reg + {{(BEAT_ADDR_W - 5) {1'b0}}, len_reg};
-      remain_next = remain_reg - {{(BEATS_W - 5) {1'b0}}, len_reg};
+      addr_next   = step_addr_reg;
+      remain_next = step_remain_reg;
       if (last_reg) begin
         active_next = 1'b0;
       end
@@ -94,12 +102,26 @@ module tmg_dma_split #(
     end
   end
 
+  // The next burst's address and remainder are formed while it is sized, so
+  // that the handshake only selects them.
   always @(posedge clk) begin
-    addr_reg   <= addr_next;
-    remain_reg <= remain_next;
-    len_reg    <= len_next;
-    len_m1_reg <= len_m1_next;
-    last_reg   <= last_next;
+    if (!rst_n) begin
+      addr_reg        <= {BEAT_ADDR_W{1'b0}};
+      remain_reg      <= {BEATS_W{1'b0}};
+      len_reg         <= 5'd0;
+      len_m1_reg      <= 4'd0;
+      last_reg        <= 1'b0;
+      step_addr_reg   <= {BEAT_ADDR_W{1'b0}};
+      step_remain_reg <= {BEATS_W{1'b0}};
+    end else begin
+      addr_reg        <= addr_next;
+      remain_reg      <= remain_next;
+      len_reg         <= len_next;
+      len_m1_reg      <= len_m1_next;
+      last_reg        <= last_next;
+      step_addr_reg   <= step_addr_next;
+      step_remain_reg <= step_remain_next;
+    end
   end
 
   assign load_ready   = load_ready_reg;
