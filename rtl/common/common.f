@@ -7,3 +7,4 @@ rtl/common/tmg_ram_1r1w.v
 rtl/common/tmg_fifo.v
 rtl/common/tmg_secded_enc.v
 rtl/common/tmg_secded_dec.v
+rtl/common/tmg_stream_arb.v

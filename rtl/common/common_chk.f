@@ -7,4 +7,5 @@ rtl/common/tmg_ram_1r1w_chk.sv
 rtl/common/tmg_fifo_chk.sv
 rtl/common/tmg_secded_enc_chk.sv
 rtl/common/tmg_secded_dec_chk.sv
+rtl/common/tmg_stream_arb_chk.sv
 rtl/common/tmg_common_bind.sv

@@ -68,3 +68,15 @@ bind tmg_secded_dec tmg_secded_dec_chk #(
     .out_uncorrectable(out_uncorrectable),
     .out_syndrome     (out_syndrome)
 );
+
+bind tmg_stream_arb tmg_stream_arb_chk #(
+    .WIDTH(WIDTH)
+) u_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data)
+);
