@@ -15,7 +15,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import chains, checks, codecon, ratercv, scl_fixed
+from . import checks, codecon, ratercv, scl_fixed, uci
 from .layout import (BP_NOT_RUN, DESC_BYTES, ENGINE_NONE, ENGINE_SCL, REC_BYTES, RING_HP,
                      RING_NP, ST_ERR_DESC_DECERR, ST_ERR_DESC_SLVERR, ST_ERR_RD_DECERR,
                      ST_ERR_RD_SLVERR, ST_ERR_WR_DECERR, ST_ERR_WR_SLVERR, ST_NOT_FOUND,
@@ -86,7 +86,7 @@ UNIT_REGS = {
     REG_BP_NOPROG:  (4,       0x3F,    "bp"),
     REG_WDOG_BP:    (0x01000, 0xFFFFF, "bp"),
     REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
-    REG_WDOG_UCI:   (0x04000, 0xFFFFF, "uci"),
+    REG_WDOG_UCI:   (0x10000, 0xFFFFF, "uci"),
     REG_ECC_INJECT: (0,       0xFFFFFFFF, "error"),
 }
 READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
@@ -391,23 +391,19 @@ class BlockModel:
                           scl=result)
 
     def encode(self, desc, result):
+        """Status of one UCI job; its output image goes to memory when the write succeeds."""
         if "uci" not in self.units:
             return ST_UNSUPPORTED
-        A, E = desc.K, desc.E
-        data, response = self._read(desc.in_addr, -(-A // 8))
+        job = uci.plan(desc.K, desc.E, desc.log2n)
+        data, response = self._read(desc.in_addr, job.in_bytes)
         if response != RESP_OKAY:
             return self._read_status(response)
-        raw = np.frombuffer(data, dtype=np.uint8)
-        payload = ((raw[np.arange(A) // 8] >> (np.arange(A) % 8)) & 1).astype(np.uint8)
-        coded = chains.uci_encode(payload, E)
-        out = bytearray(-(-E // 8))
-        for j in np.flatnonzero(coded):
-            out[j // 8] |= 1 << (j % 8)
-        response = self.memory.response(desc.out_addr, len(out))
+        image = uci.encode_bytes(desc.K, desc.E, desc.log2n, data).image
+        response = self.memory.response(desc.out_addr, len(image))
         if response != RESP_OKAY:
             return {RESP_SLVERR: ST_ERR_WR_SLVERR, RESP_DECERR: ST_ERR_WR_DECERR}[response]
-        self.memory.write(desc.out_addr, out)
-        result.writes.append((desc.out_addr, bytes(out)))
+        self.memory.write(desc.out_addr, image)
+        result.writes.append((desc.out_addr, image))
         return ST_OK
 
     @staticmethod
