@@ -131,7 +131,8 @@ pre-frozen by rate matching are frozen first: for puncturing, the u-positions J(
 < N - E, and also every u-position below ceil(3N/4 - E/2) when E >= 3N/4, or below
 ceil(9N/16 - E/4) otherwise; for shortening, the u-positions J(k) for k >= E. Of the
 remaining positions, the K most reliable carry information (K + n_PC for UCI), and the rest
-are frozen.
+are frozen. For UCI the rate-matching mode and the pre-frozen set are chosen with K_r, without
+the n_PC bits, as the standard does.
 
 5.2 Tables
 ----------

@@ -382,7 +382,8 @@ bit i mod 8 of byte i/8, and writes ceil(E/8) bytes at ``OUT_ADDR``, coded bit f
 (after the channel interleaver, code blocks concatenated) being bit j mod 8 of byte
 j/8. Unused bits of the last output byte are written as 0, and the remaining bytes of
 its 16-byte beat are not written (their strobes are low). Buffers other than the UCI
-output have any byte alignment.
+output have any byte alignment. With C = 2 and an odd E, each code block carries
+floor(E/2) bits and coded bit E - 1 is written as 0.
 
 4.3 Field checks
 ----------------

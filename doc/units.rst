@@ -249,7 +249,10 @@ The code-construction unit's ports are given in the following listing.
 A table write carries ``TBL_LANES`` (4) lanes of ``TBL_ENTRY_W`` (33) bits, and ``tbl_addr``
 is the group g. A ``TBL_FROZEN`` write holds frozen rows 4g to 4g + 3 in bits 15:0 of lanes
 0 to 3, a ``TBL_INFO`` write holds info entries 4g to 4g + 3 in lanes 0 to 3, and a
-``TBL_CONST`` write holds the constant in bits 23:0 of lane 0.
+``TBL_CONST`` write holds the constant in bits 23:0 of lane 0. A UCI build (target UCI, N up
+to 1,024) writes the frozen rows and one ``TBL_PC`` write at group 0, whose lanes 0 to 2 hold
+the PC positions in increasing order in bits 9:0 with bit 32 set (all lanes 0 when n_PC is 0),
+and no info entries or constant.
 
 9. tmg_scl
 ==========
