@@ -1,6 +1,11 @@
 // ---------------------------------------------------------------------------
-// tmg_codecon.v : code construction of the decode tables
+// tmg_codecon.v : code construction of the decode and UCI tables
 // ---------------------------------------------------------------------------
+// UCI builds (CC_TARGET_UCI) write the frozen rows for N up to 1024, with
+// K_r + n_PC unfrozen positions, and one TBL_PC word at group 0. Lanes 0 to 2
+// of that word hold the PC positions in increasing order (bits 9:0, bit 32
+// set); every lane is 0 when n_PC is 0. UCI builds write no info entries and
+// no constant, and they end with uci_cc_done_pulse.
 `default_nettype none
 
 module tmg_codecon (
@@ -13,30 +18,42 @@ module tmg_codecon (
     cc_req_log2n,
     cc_req_k,
     cc_req_e,
+    uci_cc_req_valid,
+    uci_cc_req_ready,
+    uci_cc_req_log2n,
+    uci_cc_req_k,
+    uci_cc_req_e,
+    uci_cc_req_npc,
     tbl_valid,
     tbl_target,
     tbl_sel,
     tbl_addr,
     tbl_data,
-    cc_done_pulse
+    cc_done_pulse,
+    uci_cc_done_pulse
 );
 
   `include "tmg_defs.vh"
 
-  localparam integer GROUP_W = 3;
-  localparam integer GROUP_COUNT_W = 4;
+  localparam integer GROUP_W = 4;
+  localparam integer GROUP_COUNT_W = 5;
   localparam integer STEP_W = 8;
   localparam integer STEPS_PER_CYCLE = 8;
+  localparam integer NPC_W = 2;
+  localparam integer PC_MAX = 3;
+  localparam integer POSITION_W = 10;
+  localparam integer WM_GAP = 192;
   localparam [CRC24_W-1:0] CRC24C_TAPS = 24'hB2B117;
   localparam [TBL_SEL_W-1:0] SEL_FROZEN = TBL_FROZEN[TBL_SEL_W-1:0];
   localparam [TBL_SEL_W-1:0] SEL_INFO = TBL_INFO[TBL_SEL_W-1:0];
   localparam [TBL_SEL_W-1:0] SEL_CONST = TBL_CONST[TBL_SEL_W-1:0];
+  localparam [TBL_SEL_W-1:0] SEL_PC = TBL_PC[TBL_SEL_W-1:0];
   localparam [STEP_W-1:0] STEP_CHUNK = STEPS_PER_CYCLE[STEP_W-1:0];
 
   input wire clk;
   input wire rst_n;
 
-  // Request
+  // Scheduler request
   input wire cc_req_valid;
   output wire cc_req_ready;
   input wire [1:0] cc_req_target;
@@ -45,6 +62,14 @@ module tmg_codecon (
   input wire [K_W-1:0] cc_req_k;
   input wire [E_W-1:0] cc_req_e;
 
+  // UCI encoder request
+  input wire uci_cc_req_valid;
+  output wire uci_cc_req_ready;
+  input wire [LOG2N_W-1:0] uci_cc_req_log2n;
+  input wire [K_W-1:0] uci_cc_req_k;
+  input wire [E_W-1:0] uci_cc_req_e;
+  input wire [NPC_W-1:0] uci_cc_req_npc;
+
   // Table writes
   output reg tbl_valid;
   output reg [1:0] tbl_target;
@@ -52,30 +77,82 @@ module tmg_codecon (
   output reg [TBL_ADDR_W-1:0] tbl_addr;
   output reg [TBL_DATA_W-1:0] tbl_data;
   output reg cc_done_pulse;
+  output reg uci_cc_done_pulse;
 
-  integer                     step;
+  integer step;
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  // The two requesters alternate when both wait. A granted request is
+  // registered and the build starts in the next cycle.
+  reg busy_reg;
+  reg start_reg;
+  reg uci_priority_reg;
+  wire grant_sched;
+  wire grant_uci;
+  wire accept_sched;
+  wire accept_uci;
+  wire accept;
+
+  // Gated by rst_n, because the registers see the reset one cycle late
+  assign grant_sched = cc_req_valid && (!uci_cc_req_valid || !uci_priority_reg);
+  assign grant_uci = uci_cc_req_valid && (!cc_req_valid || uci_priority_reg);
+  assign cc_req_ready = rst_n && !busy_reg && grant_sched;
+  assign uci_cc_req_ready = rst_n && !busy_reg && grant_uci;
+  assign accept_sched = cc_req_valid && cc_req_ready;
+  assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
+  assign accept = accept_sched || accept_uci;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uci_priority_reg <= 1'b0;
+    end else if (accept_sched) begin
+      uci_priority_reg <= 1'b1;
+    end else if (accept_uci) begin
+      uci_priority_reg <= 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Request
   // ===========================================================================
-  // Only decode tables are built here. The UCI encoder's tables (PC bits,
-  // CRC11 and CRC6 columns, no input interleaver, N up to 1024) join as a
-  // further table source beside the info generator.
-  reg                         busy_reg;
-  reg     [              1:0] target_reg;
-  reg     [GROUP_COUNT_W-1:0] group_total_reg;
-  wire                        accept;
+  reg  [              1:0] target_reg;
+  reg  [              3:0] type_reg;
+  reg  [      LOG2N_W-1:0] log2n_reg;
+  reg  [          K_W-1:0] k_reg;
+  reg  [          K_W-1:0] k_mode_reg;
+  reg  [          E_W-1:0] e_reg;
+  reg                      uci_reg;
+  reg  [        NPC_W-1:0] npc_reg;
+  reg                      pc_wm_reg;
+  reg  [GROUP_COUNT_W-1:0] group_total_reg;
+  wire [      LOG2N_W-1:0] accept_log2n;
+  wire [          K_W-1:0] uci_k_mode;
+  wire [        E_W+1-1:0] uci_gap;
 
-  // Gated by rst_n, because the registers see the reset one cycle late
-  assign cc_req_ready = rst_n && !busy_reg;
-  assign accept = cc_req_valid && cc_req_ready;
+  assign accept_log2n = accept_uci ? uci_cc_req_log2n : cc_req_log2n;
+
+  // K_r excludes the PC bits, and n_PC_wm is 1 when E_r - K_r + 3 > 192
+  assign uci_k_mode = uci_cc_req_k - {{(K_W - NPC_W) {1'b0}}, uci_cc_req_npc};
+  assign uci_gap = {1'b0, uci_cc_req_e} - {{(E_W + 1 - K_W) {1'b0}}, uci_k_mode}
+      + {{(E_W - 1) {1'b0}}, 2'd3};
 
   always @(posedge clk) begin
     if (accept) begin
-      target_reg <= cc_req_target;
+      target_reg <= accept_uci ? CC_TARGET_UCI : cc_req_target;
+      type_reg <= accept_uci ? JOB_UCI : cc_req_type;
+      log2n_reg <= accept_log2n;
+      k_reg <= accept_uci ? uci_cc_req_k : cc_req_k;
+      k_mode_reg <= accept_uci ? uci_k_mode : cc_req_k;
+      e_reg <= accept_uci ? uci_cc_req_e : cc_req_e;
+      uci_reg <= accept_uci;
+      npc_reg <= accept_uci ? uci_cc_req_npc : {NPC_W{1'b0}};
+      pc_wm_reg  <= accept_uci && (uci_cc_req_npc != {NPC_W{1'b0}})
+                 && !uci_gap[E_W] && (uci_gap > WM_GAP[E_W:0]);
       // N/64 groups of four frozen rows, and one for N = 32
-      if (cc_req_log2n > 4'd6) begin
-        group_total_reg <= {{(GROUP_COUNT_W - 1) {1'b0}}, 1'b1} << (cc_req_log2n - 4'd6);
+      if (accept_log2n > 4'd6) begin
+        group_total_reg <= {{(GROUP_COUNT_W - 1) {1'b0}}, 1'b1} << (accept_log2n - 4'd6);
       end else begin
         group_total_reg <= {{(GROUP_COUNT_W - 1) {1'b0}}, 1'b1};
       end
@@ -87,29 +164,37 @@ module tmg_codecon (
   // ===========================================================================
   wire                          frozen_done;
   wire [TBL_LANES*ROW_LLRS-1:0] frozen_group;
+  wire [ PC_MAX*POSITION_W-1:0] pc_positions;
   reg  [     GROUP_COUNT_W-1:0] groups_written_reg;
   wire                          info_done;
   wire                          info_valid;
   wire [        TBL_ADDR_W-1:0] info_group;
   wire [        TBL_DATA_W-1:0] info_data;
+  wire                          info_start;
+
+  assign info_start = start_reg && !uci_reg;
 
   tmg_codecon_frozen u_frozen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (accept),
-      .start_log2n (cc_req_log2n),
-      .start_k     (cc_req_k),
-      .start_e     (cc_req_e),
+      .start       (start_reg),
+      .start_log2n (log2n_reg),
+      .start_k     (k_reg),
+      .start_k_mode(k_mode_reg),
+      .start_e     (e_reg),
+      .start_npc   (npc_reg),
+      .start_pc_wm (pc_wm_reg),
       .done        (frozen_done),
       .group       (groups_written_reg[GROUP_W-1:0]),
-      .group_frozen(frozen_group)
+      .group_frozen(frozen_group),
+      .pc_positions(pc_positions)
   );
 
   tmg_codecon_info u_info (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (accept),
-      .start_k    (cc_req_k),
+      .start      (info_start),
+      .start_k    (k_reg),
       .done       (info_done),
       .entry_valid(info_valid),
       .entry_group(info_group),
@@ -141,9 +226,9 @@ module tmg_codecon (
   end
 
   always @(posedge clk) begin
-    if (accept) begin
-      constant_reg <= (cc_req_type == JOB_DCI) ? {CRC24_W{1'b1}} : {CRC24_W{1'b0}};
-      steps_reg    <= (cc_req_type == JOB_DCI) ? cc_req_k[STEP_W-1:0] : {STEP_W{1'b0}};
+    if (start_reg) begin
+      constant_reg <= (type_reg == JOB_DCI) ? {CRC24_W{1'b1}} : {CRC24_W{1'b0}};
+      steps_reg    <= (type_reg == JOB_DCI) ? k_reg[STEP_W-1:0] : {STEP_W{1'b0}};
     end else begin
       constant_reg <= constant_next;
       if (steps_reg > STEP_CHUNK) begin
@@ -159,33 +244,45 @@ module tmg_codecon (
   // ===========================================================================
   // Info words take the port whenever one is ready, because their generator
   // has no back-pressure. The constant and the frozen groups fill the
-  // remaining cycles, so the order of writes is free.
+  // remaining cycles, so the order of writes is free. A UCI build writes its
+  // frozen groups and then the PC word.
   reg  constant_written_reg;
+  reg  pc_written_reg;
+  wire frozen_complete;
   wire write_info;
   wire write_constant;
   wire write_frozen;
+  wire write_pc;
   wire all_written;
 
-  assign write_info = busy_reg && info_valid;
-  assign write_constant = busy_reg && !write_info && !constant_written_reg
-                       && (steps_reg == {STEP_W{1'b0}});
-  assign write_frozen = busy_reg && !write_info && !write_constant && frozen_done
+  assign frozen_complete = frozen_done && (groups_written_reg == group_total_reg);
+  assign write_info = busy_reg && !start_reg && !uci_reg && info_valid;
+  assign write_constant = busy_reg && !start_reg && !uci_reg && !write_info
+                       && !constant_written_reg && (steps_reg == {STEP_W{1'b0}});
+  assign write_frozen = busy_reg && !start_reg && !write_info && !write_constant && frozen_done
                      && (groups_written_reg != group_total_reg);
-  assign all_written = info_done && frozen_done && constant_written_reg
-                    && (groups_written_reg == group_total_reg);
+  assign write_pc = busy_reg && !start_reg && uci_reg && frozen_complete && !pc_written_reg;
+  assign all_written = !start_reg && frozen_complete
+                    && (uci_reg ? pc_written_reg : (info_done && constant_written_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg             <= 1'b0;
+      start_reg            <= 1'b0;
       constant_written_reg <= 1'b0;
+      pc_written_reg       <= 1'b0;
       tbl_valid            <= 1'b0;
       cc_done_pulse        <= 1'b0;
+      uci_cc_done_pulse    <= 1'b0;
     end else begin
-      tbl_valid     <= write_info || write_constant || write_frozen;
-      cc_done_pulse <= busy_reg && all_written;
+      start_reg         <= accept;
+      tbl_valid         <= write_info || write_constant || write_frozen || write_pc;
+      cc_done_pulse     <= busy_reg && all_written && !uci_reg;
+      uci_cc_done_pulse <= busy_reg && all_written && uci_reg;
       if (accept) begin
         busy_reg             <= 1'b1;
         constant_written_reg <= 1'b0;
+        pc_written_reg       <= 1'b0;
       end else begin
         if (busy_reg && all_written) begin
           busy_reg <= 1'b0;
@@ -193,12 +290,15 @@ module tmg_codecon (
         if (write_constant) begin
           constant_written_reg <= 1'b1;
         end
+        if (write_pc) begin
+          pc_written_reg <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (start_reg) begin
       groups_written_reg <= {GROUP_COUNT_W{1'b0}};
     end else if (write_frozen) begin
       groups_written_reg <= groups_written_reg + 1'b1;
@@ -207,6 +307,7 @@ module tmg_codecon (
 
   // Frozen rows in the low 16 bits of each lane
   wire [TBL_DATA_W-1:0] frozen_data;
+  wire [TBL_DATA_W-1:0] pc_data;
   genvar lane;
 
   generate
@@ -214,6 +315,14 @@ module tmg_codecon (
       assign frozen_data[lane*TBL_ENTRY_W+:TBL_ENTRY_W] = {
         {(TBL_ENTRY_W - ROW_LLRS) {1'b0}}, frozen_group[lane*ROW_LLRS+:ROW_LLRS]
       };
+      if (lane < PC_MAX) begin : g_pc_lane
+        assign pc_data[lane*TBL_ENTRY_W+:TBL_ENTRY_W] = (npc_reg == {NPC_W{1'b0}})
+            ? {TBL_ENTRY_W{1'b0}}
+            : {1'b1, {(TBL_ENTRY_W - 1 - POSITION_W) {1'b0}},
+               pc_positions[lane*POSITION_W+:POSITION_W]};
+      end else begin : g_pc_spare
+        assign pc_data[lane*TBL_ENTRY_W+:TBL_ENTRY_W] = {TBL_ENTRY_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -227,6 +336,10 @@ module tmg_codecon (
       tbl_sel  <= SEL_CONST;
       tbl_addr <= {TBL_ADDR_W{1'b0}};
       tbl_data <= {{(TBL_DATA_W - CRC24_W) {1'b0}}, constant_column};
+    end else if (write_pc) begin
+      tbl_sel  <= SEL_PC;
+      tbl_addr <= {TBL_ADDR_W{1'b0}};
+      tbl_data <= pc_data;
     end else begin
       tbl_sel  <= SEL_FROZEN;
       tbl_addr <= {{(TBL_ADDR_W - GROUP_COUNT_W) {1'b0}}, groups_written_reg};
