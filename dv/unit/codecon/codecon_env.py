@@ -12,6 +12,7 @@ from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
 from py3gpp.nrCRCEncode import nrCRCEncode
 
 from tmg_model import codecon as model
+from tmg_model import uci as uci_model
 
 CLOCK_NS = 2
 JOB_DCI = 1
@@ -19,6 +20,9 @@ JOB_PBCH = 2
 TBL_FROZEN = 0
 TBL_INFO = 1
 TBL_CONST = 2
+TBL_PC = 3
+CC_TARGET_UCI = 2
+PC_VALID_BIT = 32
 PARITY_BITS = 24
 BUILD_LIMIT = 240
 TBL_LANES = 4
@@ -44,13 +48,59 @@ class Request:
 
 
 @dataclass
+class UciRequest:
+    """A UCI encoder request: K_r + n_PC, E_r and n_PC of one job's code blocks."""
+
+    job: object
+
+    @property
+    def log2n(self):
+        return self.job.log2n
+
+    @property
+    def n(self):
+        return self.job.N
+
+    @property
+    def k(self):
+        return self.job.K_r + self.job.n_pc
+
+    @property
+    def e(self):
+        return self.job.E_r
+
+    @property
+    def npc(self):
+        return self.job.n_pc
+
+    @property
+    def target(self):
+        return CC_TARGET_UCI
+
+    def __str__(self):
+        job = self.job
+        return (f"UCI A={job.A} E={job.E} N={job.N} K_r={job.K_r} E_r={job.E_r} "
+                f"n_PC={job.n_pc} wm={job.n_pc_wm} {job.mode}")
+
+
+def uci_request(A, E, log2n):
+    return UciRequest(uci_model.plan(A, E, log2n))
+
+
+@dataclass
 class Build:
-    request: Request
+    request: object
     accepted: int
     done: int = -1
     frozen: dict = field(default_factory=dict)
     info: dict = field(default_factory=dict)
     constant: list = field(default_factory=list)
+    pc: list = field(default_factory=list)
+    grant: int = 0
+
+    @property
+    def is_uci(self):
+        return isinstance(self.request, UciRequest)
 
     @property
     def cycles(self):
@@ -74,6 +124,9 @@ class Bench:
         self.watchdog_cycles = watchdog_cycles
         self.queue = []
         self.current = None
+        self.uci_queue = []
+        self.uci_current = None
+        self.grants = []
         self.builds = []
         self.open_build = None
         self.reset_cycles = 0
@@ -88,12 +141,27 @@ class Bench:
         self.dut.rst_n.value = 1
 
     def idle_inputs(self):
+        self.idle_uci()
         self.dut.cc_req_valid.value = 0
         self.dut.cc_req_target.value = 0
         self.dut.cc_req_type.value = 0
         self.dut.cc_req_log2n.value = 0
         self.dut.cc_req_k.value = 0
         self.dut.cc_req_e.value = 0
+
+    def idle_uci(self):
+        self.dut.uci_cc_req_valid.value = 0
+        self.dut.uci_cc_req_log2n.value = 0
+        self.dut.uci_cc_req_k.value = 0
+        self.dut.uci_cc_req_e.value = 0
+        self.dut.uci_cc_req_npc.value = 0
+
+    def drive_uci(self, request):
+        self.dut.uci_cc_req_valid.value = 1
+        self.dut.uci_cc_req_log2n.value = request.log2n
+        self.dut.uci_cc_req_k.value = request.k
+        self.dut.uci_cc_req_e.value = request.e
+        self.dut.uci_cc_req_npc.value = request.npc
 
     def drive(self, request):
         self.dut.cc_req_valid.value = 1
@@ -117,6 +185,12 @@ class Bench:
             self.drive(self.current)
         else:
             self.dut.cc_req_valid.value = 0
+        if self.uci_current is None and self.uci_queue and self.uci_queue[0][0] <= self.cycle:
+            self.uci_current = self.uci_queue.pop(0)[1]
+        if self.uci_current is not None:
+            self.drive_uci(self.uci_current)
+        else:
+            self.idle_uci()
         await ReadOnly()
         self.sample()
 
@@ -125,9 +199,11 @@ class Bench:
         if int(dut.rst_n.value) == 0:
             # outputs are registers, so they clear from the second reset cycle
             assert int(dut.cc_req_ready.value) == 0, "request accepted while in reset"
+            assert int(dut.uci_cc_req_ready.value) == 0, "UCI request accepted while in reset"
             if self.cycles_in_reset:
                 assert int(dut.tbl_valid.value) == 0, "table write while in reset"
                 assert int(dut.cc_done_pulse.value) == 0, "done while in reset"
+                assert int(dut.uci_cc_done_pulse.value) == 0, "UCI done while in reset"
             self.cycles_in_reset += 1
             return
         self.cycles_in_reset = 0
@@ -156,23 +232,48 @@ class Bench:
             elif select == TBL_CONST:
                 assert address == 0
                 self.open_build.constant.append(data)
+            elif select == TBL_PC:
+                assert self.open_build.is_uci, "PC word in a decode build"
+                assert address == 0, f"PC word at group {address}"
+                self.open_build.pc.append(data)
             else:
                 raise AssertionError(f"table select {select}")
-        if int(dut.cc_done_pulse.value):
+        done = int(dut.cc_done_pulse.value)
+        uci_done = int(dut.uci_cc_done_pulse.value)
+        assert not (done and uci_done), "both done pulses in one cycle"
+        if done or uci_done:
             assert self.open_build is not None, "done without a build"
+            assert bool(uci_done) == self.open_build.is_uci, (
+                f"{'UCI' if uci_done else 'scheduler'} done ends {self.open_build.request}")
             self.open_build.done = self.cycle
             self.builds.append(self.open_build)
             self.open_build = None
-        if self.current is not None and int(dut.cc_req_ready.value):
+        sched_taken = self.current is not None and int(dut.cc_req_ready.value)
+        uci_taken = self.uci_current is not None and int(dut.uci_cc_req_ready.value)
+        assert not (sched_taken and uci_taken), "both requesters granted in one cycle"
+        if sched_taken or uci_taken:
             assert self.open_build is None, "request accepted during a build"
-            self.open_build = Build(self.current, self.cycle)
-            self.current = None
+            both_waiting = self.current is not None and self.uci_current is not None
+            request = self.current if sched_taken else self.uci_current
+            self.open_build = Build(request, self.cycle)
+            self.grants.append(("uci" if uci_taken else "sched", both_waiting))
+            if sched_taken:
+                self.current = None
+            else:
+                self.uci_current = None
 
     def request(self, request, at_cycle=0):
-        self.queue.append((at_cycle, request))
+        if isinstance(request, UciRequest):
+            self.uci_queue.append((at_cycle, request))
+        else:
+            self.queue.append((at_cycle, request))
+
+    def busy(self):
+        return bool(self.queue or self.current is not None or self.uci_queue
+                    or self.uci_current is not None or self.open_build is not None)
 
     async def run_until_idle(self):
-        while self.queue or self.current is not None or self.open_build is not None:
+        while self.busy():
             await self.step()
         await self.step()
 
@@ -221,6 +322,10 @@ def rate_matching_mode(request):
 
 def check_build(build):
     """Compares one build with the model and, where it has the step, py3gpp."""
+    if build.is_uci:
+        check_uci_build(build)
+        return
+    assert not build.pc, f"{build.request}: PC word in a decode build"
     request = build.request
     label = str(request)
     tables = model.build_tables(request.job_type, request.log2n, request.k, request.e)
@@ -257,5 +362,35 @@ def check_build(build):
                       if not (build.frozen[row] >> b) & 1]
     assert len(info_positions) == request.k, f"{label}: {len(info_positions)} info positions"
     if rate_matching_mode(request) == "repetition":
+        _, reference = generate_5g_ranking(request.k, request.n)
+        assert info_positions == sorted(int(v) for v in reference), f"{label}: info set"
+
+
+def check_uci_build(build):
+    """UCI frozen rows and PC word against the UCI model and, without rate-matching
+    freezing or PC bits, the py3gpp ranking."""
+    request = build.request
+    label = str(request)
+    tables = uci_model.tables(request.job)
+    expected_rows = tables.frozen_rows()
+    assert sorted(build.frozen) == list(range(len(expected_rows))), (
+        f"{label}: frozen rows {sorted(build.frozen)}")
+    for row, value in enumerate(expected_rows):
+        assert build.frozen[row] == value, (
+            f"{label}: frozen row {row} is {build.frozen[row]:04x}, model {value:04x}")
+    assert not build.info, f"{label}: info entries in a UCI build"
+    assert not build.constant, f"{label}: constant in a UCI build"
+
+    assert len(build.pc) == 1, f"{label}: {len(build.pc)} PC words"
+    words = lanes(build.pc[0])
+    expected = [(1 << PC_VALID_BIT) | position for position in tables.pc_positions]
+    expected += [0] * (TBL_LANES - len(expected))
+    for lane, (seen, wanted) in enumerate(zip(words, expected)):
+        assert seen == wanted, f"{label}: PC lane {lane} is {seen:09x}, model {wanted:09x}"
+
+    info_positions = [16 * row + b for row in sorted(build.frozen) for b in range(16)
+                      if not (build.frozen[row] >> b) & 1]
+    assert len(info_positions) == request.k, f"{label}: {len(info_positions)} unfrozen"
+    if request.job.mode == uci_model.REPETITION:
         _, reference = generate_5g_ranking(request.k, request.n)
         assert info_positions == sorted(int(v) for v in reference), f"{label}: info set"

@@ -1,0 +1,357 @@
+# ---------------------------------------------------------------------------
+# test_uci_enc.py : UCI encoder against the bit-exact model
+# ---------------------------------------------------------------------------
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tb.defs import D
+from tmg_model import uci as model
+from uci_env import RESP_DECERR, RESP_OKAY, RESP_SLVERR, UciBench, UciJob
+
+PAYLOAD_BASE = 0x12_3450_0000
+OUTPUT_BASE = 0x0A_0000_0000
+OUTPUT_STRIDE = 0x1000
+LARGEST = (1706, 8192, 10)
+WDOG_UCI_RESET = 0x10000
+WDOG_SLACK = 8
+ABORT_SAMPLE_CYCLES = 2
+
+
+class Factory:
+    """Jobs with random payloads at unaligned payload addresses."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.count = 0
+
+    def job(self, A, E, log2n, offset=None, read_err=RESP_OKAY, write_err=RESP_OKAY,
+            label=""):
+        rng = self.rng
+        plan = model.plan(A, E, log2n)
+        assert plan.valid, f"A={A} E={E} N={plan.N} fails the code-block rule"
+        payload = bytearray(rng.getrandbits(8) for _ in range(plan.in_bytes))
+        offset = rng.randrange(16) if offset is None else offset
+        self.count += 1
+        return UciJob(A=A, E=E, log2n=log2n, payload=bytes(payload),
+                      in_addr=PAYLOAD_BASE + 0x4000 * self.count + offset,
+                      out_addr=OUTPUT_BASE + OUTPUT_STRIDE * self.count,
+                      rob=self.count % D.ROB_NP_DEPTH, index=self.count % 1024,
+                      read_err=read_err, write_err=write_err, label=label)
+
+    def random_job(self, A=None, log2n=None, mode=None, **fields):
+        rng = self.rng
+        for _ in range(10_000):
+            a = A if A is not None else rng.choice([rng.randint(12, 19), rng.randint(20, 1706)])
+            n = log2n if log2n is not None else rng.randint(5, 10)
+            N = 1 << n
+            low = a + 6
+            E = rng.choice([rng.randint(low, max(low, 2 * N)), rng.randint(max(low, N), 8192),
+                            rng.randint(low, 8192)])
+            plan = model.plan(a, E, n)
+            if plan.valid and (mode is None or plan.mode == mode):
+                return self.job(a, E, n, **fields)
+        raise AssertionError(f"no valid job for A={A} N={log2n} {mode}")
+
+
+async def bench_for(dut, seed, **stalls):
+    bench = UciBench(dut, random.Random(seed), **stalls)
+    await bench.start()
+    return bench
+
+
+async def run_jobs(bench, jobs, statuses=None):
+    for job in jobs:
+        bench.submit(job)
+    await bench.run_until_idle()
+    for job in jobs:
+        bench.check(job, statuses)
+
+
+# ===========================================================================
+# Coverage of the code space
+# ===========================================================================
+@cocotb.test()
+async def test_small_payloads(dut):
+    """A = 12 to 19 (CRC6, PC bits) at every N and in every mode."""
+    bench = await bench_for(dut, 1)
+    factory = Factory(random.Random(1))
+    jobs = []
+    for A in range(12, 20):
+        K_r = A + 6
+        for log2n in range(5, 11):
+            N = 1 << log2n
+            edge = -(-16 * K_r // 7)
+            for E in sorted({K_r + 3, edge - 1, edge, N - 1, N + 5, K_r + 190, 8192}):
+                if model.plan(A, E, log2n).valid and factory.rng.random() < 0.5:
+                    jobs.append(factory.job(A, E, log2n))
+    plans = [job.plan for job in jobs]
+    assert {plan.mode for plan in plans} == {model.REPETITION, model.PUNCTURING,
+                                             model.SHORTENING}
+    assert {plan.n_pc_wm for plan in plans} == {0, 1}
+    await run_jobs(bench, jobs)
+    dut._log.info("%d small-payload jobs match the model", len(jobs))
+
+
+@cocotb.test()
+async def test_every_n_and_mode(dut):
+    """N = 32 to 1,024, each with puncturing, shortening and repetition."""
+    bench = await bench_for(dut, 2)
+    factory = Factory(random.Random(2))
+    jobs = []
+    for log2n in range(5, 11):
+        for mode in (model.PUNCTURING, model.SHORTENING, model.REPETITION):
+            # N = 32 cannot puncture: 16 K_r <= 7 E < 224 needs K_r <= 13
+            if log2n == 5 and mode == model.PUNCTURING:
+                continue
+            for _ in range(2):
+                jobs.append(factory.random_job(log2n=log2n, mode=mode))
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_two_code_blocks(dut):
+    """C = 2 at its thresholds, with the filler bit for odd A and odd E."""
+    bench = await bench_for(dut, 3)
+    factory = Factory(random.Random(3))
+    cases = [(360, 1088, 10), (361, 1088, 10), (359, 1088, 9), (360, 1087, 9), (1012, 3000, 10),
+             (1013, 3001, 10), (1013, 2058, 10), (1706, 8192, 10), (1705, 3455, 10),
+             (500, 1200, 9), (721, 1500, 10)]
+    jobs = [factory.job(A, E, log2n) for A, E, log2n in cases]
+    assert {job.plan.C for job in jobs} == {1, 2}
+    assert any(job.plan.filler for job in jobs)
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_payload_sizes(dut):
+    """A across 12 to 1,706, payload at every byte offset."""
+    bench = await bench_for(dut, 4)
+    factory = Factory(random.Random(4))
+    sizes = [12, 13, 19, 20, 21, 63, 64, 65, 127, 128, 129, 255, 256, 1000, 1705, 1706]
+    sizes += factory.rng.sample(range(22, 1700), 8)
+    jobs = [factory.random_job(A=A, offset=index % 16) for index, A in enumerate(sizes)]
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_output_tails(dut):
+    """E ending at every point of the last beat: strobes and the last byte."""
+    bench = await bench_for(dut, 5)
+    factory = Factory(random.Random(5))
+    jobs = []
+    for tail in (1, 2, 7, 8, 9, 15, 16, 17, 63, 64, 65, 120, 121, 127, 128):
+        E = 512 + tail
+        jobs.append(factory.job(40 + tail, E, 9))
+    jobs.append(factory.job(12, 21, 5))
+    jobs.append(factory.job(1013, 2051, 10))
+    await run_jobs(bench, jobs)
+
+
+# ===========================================================================
+# Flow control
+# ===========================================================================
+@cocotb.test()
+async def test_backpressure(dut):
+    """Random jobs with stalls on every channel and slow responses."""
+    bench = await bench_for(dut, 6, read_stall=0.5, rsp_stall=0.6, write_stall=0.5,
+                            data_stall=0.6, result_stall=0.7, read_latency=(1, 30),
+                            write_latency=(1, 40))
+    factory = Factory(random.Random(6))
+    jobs = [factory.random_job() for _ in range(16)]
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Jobs queued without gaps and results taken at once."""
+    bench = await bench_for(dut, 7)
+    factory = Factory(random.Random(7))
+    jobs = [factory.random_job() for _ in range(24)]
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_shared_code_construction(dut):
+    """Decode table builds for other engines compete for code construction."""
+    bench = await bench_for(dut, 15, data_stall=0.2, rsp_stall=0.2)
+    bench.decode_rate = 0.5
+    factory = Factory(random.Random(15))
+    jobs = [factory.random_job() for _ in range(16)] + [factory.job(*LARGEST)]
+    await run_jobs(bench, jobs)
+    bench.decode_rate = 0.0
+    dut._log.info("%d decode builds granted beside %d UCI jobs", bench.decode_grants, len(jobs))
+    assert bench.decode_grants >= len(jobs)
+
+
+# ===========================================================================
+# Errors
+# ===========================================================================
+@cocotb.test()
+async def test_read_errors(dut):
+    """SLVERR and DECERR on the payload read, between good jobs."""
+    bench = await bench_for(dut, 8, rsp_stall=0.3)
+    factory = Factory(random.Random(8))
+    jobs = []
+    for response in (RESP_SLVERR, RESP_DECERR, RESP_SLVERR, RESP_DECERR):
+        jobs.append(factory.random_job(read_err=response))
+        jobs.append(factory.random_job())
+    jobs.append(factory.job(1706, 8192, 10, read_err=RESP_DECERR))
+    jobs.append(factory.job(12, 30, 5))
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_write_errors(dut):
+    """SLVERR and DECERR on the output write, between good jobs."""
+    bench = await bench_for(dut, 9, data_stall=0.3, write_latency=(1, 20))
+    factory = Factory(random.Random(9))
+    jobs = []
+    for response in (RESP_SLVERR, RESP_DECERR, RESP_DECERR, RESP_SLVERR):
+        jobs.append(factory.random_job(write_err=response))
+        jobs.append(factory.random_job())
+    jobs.append(factory.job(1013, 3001, 10, write_err=RESP_SLVERR))
+    jobs.append(factory.job(19, 400, 9))
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def test_watchdog(dut):
+    """Limits of 0, 1 and a fraction of the largest job expire; a normal job follows."""
+    bench = await bench_for(dut, 10)
+    factory = Factory(random.Random(10))
+    bench.wdog_limit = WDOG_UCI_RESET
+    probe = factory.job(*LARGEST)
+    await run_jobs(bench, [probe])
+    assert not bench.wdog_pulses, "watchdog pulse on a normal job"
+    length = probe.result_cycle - probe.accepted
+
+    for limit in (0, 1, length // 3, 2 * length // 3):
+        bench.wdog_limit = limit
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        job = factory.job(*LARGEST)
+        pulses = len(bench.wdog_pulses)
+        await run_jobs(bench, [job], statuses=[D.ST_ERR_WATCHDOG])
+        assert len(bench.wdog_pulses) == pulses + 1, (
+            f"limit {limit}: {len(bench.wdog_pulses) - pulses} watchdog pulses")
+        expiry = bench.wdog_pulses[-1] - job.accepted
+        assert limit <= expiry <= limit + WDOG_SLACK, (
+            f"limit {limit}: expired {expiry} cycles after acceptance")
+        dut._log.info("limit %d: pulse %d cycles after acceptance, result after %d", limit,
+                      expiry, job.result_cycle - job.accepted)
+
+    bench.wdog_limit = WDOG_UCI_RESET
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    pulses = len(bench.wdog_pulses)
+    await run_jobs(bench, [factory.job(*LARGEST), factory.random_job()])
+    assert len(bench.wdog_pulses) == pulses, "watchdog pulse on a normal job"
+
+
+# ===========================================================================
+# Abort and reset
+# ===========================================================================
+async def probe_length(bench, factory, job):
+    """Cycles from acceptance to result of a job like the ones to be cut short."""
+    await run_jobs(bench, [job])
+    return job.result_cycle - job.accepted
+
+
+@cocotb.test()
+async def test_abort_mid_job(dut):
+    """abort_np at random points of a job: ABORTED, then a normal job."""
+    bench = await bench_for(dut, 11, data_stall=0.2, rsp_stall=0.2)
+    factory = Factory(random.Random(11))
+    rng = random.Random(111)
+    aborted = 0
+    for trial in range(12):
+        shape = LARGEST if trial % 2 else (rng.randint(12, 400), 1000, 10)
+        length = await probe_length(bench, factory, factory.job(*shape))
+        job = factory.job(*shape)
+        bench.submit(job)
+        while job.accepted < 0:
+            await RisingEdge(dut.clk)
+        for _ in range(rng.randrange(max(1, length - 4))):
+            await RisingEdge(dut.clk)
+        bench.abort = 1
+        raised = bench.cycle
+        for _ in range(5000):
+            if job.result is not None:
+                break
+            await RisingEdge(dut.clk)
+        assert job.result is not None, f"trial {trial}: no result within 5,000 cycles of abort"
+        bench.abort = 0
+        await bench.run_until_idle()
+        # a result offered before the abort was seen keeps its status
+        early = 0 <= job.offered <= raised + ABORT_SAMPLE_CYCLES
+        status = bench.check(job, statuses=[D.ST_ABORTED, D.ST_OK] if early else [D.ST_ABORTED])
+        aborted += status == D.ST_ABORTED
+        dut._log.info("trial %d: abort %d cycles after acceptance (job of %d), %s after %d",
+                      trial, raised - job.accepted, length,
+                      "ABORTED" if status == D.ST_ABORTED else "OK",
+                      job.result_cycle - job.accepted)
+        await run_jobs(bench, [factory.random_job()])
+    assert aborted >= 6, f"only {aborted} of 12 jobs aborted"
+
+
+@cocotb.test()
+async def test_job_during_abort(dut):
+    """A job offered while abort_np is high completes ABORTED."""
+    bench = await bench_for(dut, 12)
+    factory = Factory(random.Random(12))
+    bench.abort = 1
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    jobs = [factory.random_job(), factory.job(*LARGEST)]
+    for job in jobs:
+        bench.submit(job)
+    for _ in range(20_000):
+        if all(job.result is not None for job in jobs):
+            break
+        await RisingEdge(dut.clk)
+    bench.abort = 0
+    await bench.run_until_idle()
+    for job in jobs:
+        bench.check(job, statuses=[D.ST_ABORTED])
+    await run_jobs(bench, [factory.random_job()])
+
+
+@cocotb.test()
+async def test_reset_mid_job(dut):
+    """Reset at random points of a job, then a normal job from the first cycle after it."""
+    bench = await bench_for(dut, 13, write_stall=0.2)
+    factory = Factory(random.Random(13))
+    rng = random.Random(131)
+    for trial in range(8):
+        shape = LARGEST if trial % 2 else (rng.randint(12, 400), 1000, 10)
+        length = await probe_length(bench, factory, factory.job(*shape))
+        job = factory.job(*shape)
+        bench.submit(job)
+        while job.accepted < 0:
+            await RisingEdge(dut.clk)
+        for _ in range(rng.randrange(max(1, length))):
+            await RisingEdge(dut.clk)
+        await bench.reset(rng.randint(1, 4))
+        following = factory.random_job()
+        await run_jobs(bench, [following])
+
+
+# ===========================================================================
+# Largest job
+# ===========================================================================
+@cocotb.test()
+async def test_largest_job_cycles(dut):
+    """A = 1,706, E = 8,192, N = 1,024, two code blocks, without stalls."""
+    bench = await bench_for(dut, 14, read_latency=(1, 1), write_latency=(1, 1))
+    factory = Factory(random.Random(14))
+    job = factory.job(*LARGEST, offset=0)
+    assert job.plan.C == 2 and job.plan.E_r == 4096
+    await run_jobs(bench, [job])
+    cycles = job.result_cycle - job.accepted
+    dut._log.info("largest job (A = 1706, E = 8192, N = 1024, C = 2): %d cycles from job "
+                  "accepted to result", cycles)
+    # The watchdog's reset value must cover the longest legal job
+    assert cycles < WDOG_UCI_RESET, f"{cycles} cycles, past the watchdog reset value"
