@@ -8,6 +8,7 @@ rtl/common/tmg_ram_1r1w.v
 rtl/common/tmg_fifo.v
 rtl/common/tmg_secded_enc.v
 rtl/common/tmg_secded_dec.v
+rtl/common/tmg_stream_arb.v
 rtl/sorter/tmg_sorter.v
 rtl/crc/tmg_crc_calc.v
 rtl/crc/tmg_crc_check.v
@@ -25,6 +26,10 @@ rtl/dma/tmg_dma_rd_client.v
 rtl/dma/tmg_dma_rd.v
 rtl/dma/tmg_dma_wr.v
 rtl/dma/tmg_dma.v
+rtl/uci/tmg_uci_place.v
+rtl/uci/tmg_uci_polar.v
+rtl/uci/tmg_uci_ilv.v
+rtl/uci/tmg_uci_enc.v
 rtl/bsched/tmg_bsched.v
 rtl/ratercv/tmg_ratercv_acc.v
 rtl/ratercv/tmg_ratercv_drain.v

@@ -14,3 +14,4 @@
 -f rtl/regs/regs_chk.f
 -f rtl/scl/scl_chk.f
 -f rtl/sorter/sorter_chk.f
+-f rtl/uci/uci_chk.f

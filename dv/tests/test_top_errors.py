@@ -76,7 +76,7 @@ NP_FIELD_CASES = [
     ("UCI code block", uci_desc(K=19, E=20, log2n=5, out_addr=0x100)),
     ("UCI linked", uci_desc(link=1, out_addr=0x100)),
     ("UCI output unaligned", uci_desc(out_addr=0x104)),
-    ("UCI accepted", uci_desc(out_addr=0x100)),
+    # a UCI descriptor that passes every check is encoded (top_uci)
 ]
 
 

@@ -179,6 +179,37 @@ module tmg_top #(
   wire                     res_valid;
   wire                     res_ready;
   wire [     RESULT_W-1:0] res_data;
+  wire                     job_to_uci;
+  wire                     sched_job_valid;
+  wire                     sched_job_ready;
+  wire                     sched_res_valid;
+  wire                     sched_res_ready;
+  wire [     RESULT_W-1:0] sched_res_data;
+  wire                     uci_job_valid;
+  wire                     uci_job_ready;
+  wire                     uci_res_valid;
+  wire                     uci_res_ready;
+  wire [     RESULT_W-1:0] uci_res_data;
+  wire                     pay_rd_req_valid;
+  wire                     pay_rd_req_ready;
+  wire [       ADDR_W-1:0] pay_rd_req_addr;
+  wire [      BYTES_W-1:0] pay_rd_req_bytes;
+  wire                     pay_rd_rsp_valid;
+  wire                     pay_rd_rsp_ready;
+  wire [   AXI_DATA_W-1:0] pay_rd_rsp_data;
+  wire                     pay_rd_rsp_last;
+  wire [              1:0] pay_rd_rsp_err;
+  wire                     out_wr_req_valid;
+  wire                     out_wr_req_ready;
+  wire [       ADDR_W-1:0] out_wr_req_addr;
+  wire [              9:0] out_wr_req_beats;
+  wire                     out_wr_dat_valid;
+  wire                     out_wr_dat_ready;
+  wire [   AXI_DATA_W-1:0] out_wr_dat_data;
+  wire [   AXI_STRB_W-1:0] out_wr_dat_strb;
+  wire                     out_wr_dat_last;
+  wire                     out_wr_rsp_valid;
+  wire [              1:0] out_wr_rsp_err;
   wire                     abort_hp;
   wire                     abort_np;
 
@@ -205,6 +236,13 @@ module tmg_top #(
   wire [          K_W-1:0] cc_req_k;
   wire [          E_W-1:0] cc_req_e;
   wire                     cc_done_pulse;
+  wire                     uci_cc_req_valid;
+  wire                     uci_cc_req_ready;
+  wire [      LOG2N_W-1:0] uci_cc_req_log2n;
+  wire [          K_W-1:0] uci_cc_req_k;
+  wire [          E_W-1:0] uci_cc_req_e;
+  wire [              1:0] uci_cc_req_npc;
+  wire                     uci_cc_done_pulse;
   wire                     tbl_valid;
   wire [              1:0] tbl_target;
   wire [    TBL_SEL_W-1:0] tbl_sel;
@@ -299,7 +337,6 @@ module tmg_top #(
   assign bp_internal_err_pulse    = 1'b0;
   assign bp_wdog_pulse            = 1'b0;
   assign scl_wdog_pulse           = 1'b0;
-  assign uci_wdog_pulse           = 1'b0;
 
   tmg_err u_err (
       .clk                     (clk),
@@ -406,7 +443,9 @@ module tmg_top #(
   // ===========================================================================
   // Command processor
   // ===========================================================================
-  tmg_cmd u_cmd (
+  tmg_cmd #(
+      .HAS_UCI(1)
+  ) u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
       .hp_base          (hp_base),
@@ -472,13 +511,19 @@ module tmg_top #(
   // DMA client map
   // ===========================================================================
   // Read clients in priority order: high-priority descriptors, LLRs, normal
-  // descriptors, UCI payloads. The UCI clients stay idle in this build.
-  assign rd_req_valid = {1'b0, desc_rd_req_valid[1], llr_rd_req_valid, desc_rd_req_valid[0]};
-  assign rd_req_addr  = {{ADDR_W{1'b0}}, desc_rd_req_addr[2*ADDR_W-1:ADDR_W], llr_rd_req_addr,
+  // descriptors, UCI payloads.
+  assign rd_req_valid = {pay_rd_req_valid, desc_rd_req_valid[1], llr_rd_req_valid, desc_rd_req_valid[0]};
+  assign rd_req_addr  = {pay_rd_req_addr, desc_rd_req_addr[2*ADDR_W-1:ADDR_W], llr_rd_req_addr,
                          desc_rd_req_addr[ADDR_W-1:0]};
-  assign rd_req_bytes = {{BYTES_W{1'b0}}, desc_rd_req_bytes[2*BYTES_W-1:BYTES_W], llr_rd_req_bytes,
+  assign rd_req_bytes = {pay_rd_req_bytes, desc_rd_req_bytes[2*BYTES_W-1:BYTES_W], llr_rd_req_bytes,
                          desc_rd_req_bytes[BYTES_W-1:0]};
-  assign rd_rsp_ready = {1'b1, desc_rd_rsp_ready[1], llr_rd_rsp_ready, desc_rd_rsp_ready[0]};
+  assign rd_rsp_ready = {pay_rd_rsp_ready, desc_rd_rsp_ready[1], llr_rd_rsp_ready, desc_rd_rsp_ready[0]};
+
+  assign pay_rd_req_ready = rd_req_ready[RD_CLIENT_PAYLOAD];
+  assign pay_rd_rsp_valid = rd_rsp_valid[RD_CLIENT_PAYLOAD];
+  assign pay_rd_rsp_data  = rd_rsp_data[RD_CLIENT_PAYLOAD*AXI_DATA_W+:AXI_DATA_W];
+  assign pay_rd_rsp_last  = rd_rsp_last[RD_CLIENT_PAYLOAD];
+  assign pay_rd_rsp_err   = rd_rsp_err[RD_CLIENT_PAYLOAD*2+:2];
 
   assign desc_rd_req_ready = {rd_req_ready[RD_CLIENT_NP_DESC], rd_req_ready[RD_CLIENT_HP_DESC]};
   assign desc_rd_rsp_valid = {rd_rsp_valid[RD_CLIENT_NP_DESC], rd_rsp_valid[RD_CLIENT_HP_DESC]};
@@ -494,13 +539,18 @@ module tmg_top #(
   assign llr_rd_rsp_err   = rd_rsp_err[RD_CLIENT_LLR*2+:2];
 
   // Write clients: completion records, UCI output
-  assign wr_req_valid = {1'b0, rec_wr_req_valid};
-  assign wr_req_addr  = {{ADDR_W{1'b0}}, rec_wr_req_addr};
-  assign wr_req_beats = {10'd0, 5'd0, rec_wr_req_beats};
-  assign wr_dat_valid = {1'b0, rec_wr_dat_valid};
-  assign wr_dat_data  = {{AXI_DATA_W{1'b0}}, rec_wr_dat_data};
-  assign wr_dat_strb  = {{AXI_STRB_W{1'b0}}, rec_wr_dat_strb};
-  assign wr_dat_last  = {1'b0, rec_wr_dat_last};
+  assign wr_req_valid = {out_wr_req_valid, rec_wr_req_valid};
+  assign wr_req_addr  = {out_wr_req_addr, rec_wr_req_addr};
+  assign wr_req_beats = {out_wr_req_beats, 5'd0, rec_wr_req_beats};
+  assign wr_dat_valid = {out_wr_dat_valid, rec_wr_dat_valid};
+  assign wr_dat_data  = {out_wr_dat_data, rec_wr_dat_data};
+  assign wr_dat_strb  = {out_wr_dat_strb, rec_wr_dat_strb};
+  assign wr_dat_last  = {out_wr_dat_last, rec_wr_dat_last};
+
+  assign out_wr_req_ready = wr_req_ready[WR_CLIENT_UCI];
+  assign out_wr_dat_ready = wr_dat_ready[WR_CLIENT_UCI];
+  assign out_wr_rsp_valid = wr_rsp_valid[WR_CLIENT_UCI];
+  assign out_wr_rsp_err   = wr_rsp_err[WR_CLIENT_UCI*2+:2];
 
   assign rec_wr_req_ready = wr_req_ready[WR_CLIENT_RECORD];
   assign rec_wr_dat_ready = wr_dat_ready[WR_CLIENT_RECORD];
@@ -582,17 +632,90 @@ module tmg_top #(
   );
 
   // ===========================================================================
+  // Job split and result merge
+  // ===========================================================================
+  // UCI jobs go to the encoder, decode jobs to the scheduler; results of the
+  // two meet in a round-robin arbiter before the reorder buffers.
+  assign job_to_uci      = (job_data[J_TYPE_LSB+:4] == JOB_UCI);
+  assign sched_job_valid = job_valid && !job_to_uci;
+  assign uci_job_valid   = job_valid && job_to_uci;
+  assign job_ready       = job_to_uci ? uci_job_ready : sched_job_ready;
+
+  tmg_stream_arb #(
+      .WIDTH(RESULT_W)
+  ) u_res_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid({uci_res_valid, sched_res_valid}),
+      .s_ready({uci_res_ready, sched_res_ready}),
+      .s_data ({uci_res_data, sched_res_data}),
+      .m_valid(res_valid),
+      .m_ready(res_ready),
+      .m_data (res_data)
+  );
+
+  // ===========================================================================
+  // UCI encoder
+  // ===========================================================================
+  tmg_uci_enc u_uci_enc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_valid        (uci_job_valid),
+      .job_ready        (uci_job_ready),
+      .job_data         (job_data),
+      .res_valid        (uci_res_valid),
+      .res_ready        (uci_res_ready),
+      .res_data         (uci_res_data),
+      .abort_np         (abort_np),
+      .wdog_limit       (wdog_uci),
+      .wdog_pulse       (uci_wdog_pulse),
+      .pay_rd_req_valid (pay_rd_req_valid),
+      .pay_rd_req_ready (pay_rd_req_ready),
+      .pay_rd_req_addr  (pay_rd_req_addr),
+      .pay_rd_req_bytes (pay_rd_req_bytes),
+      .pay_rd_rsp_valid (pay_rd_rsp_valid),
+      .pay_rd_rsp_ready (pay_rd_rsp_ready),
+      .pay_rd_rsp_data  (pay_rd_rsp_data),
+      .pay_rd_rsp_last  (pay_rd_rsp_last),
+      .pay_rd_rsp_err   (pay_rd_rsp_err),
+      .out_wr_req_valid (out_wr_req_valid),
+      .out_wr_req_ready (out_wr_req_ready),
+      .out_wr_req_addr  (out_wr_req_addr),
+      .out_wr_req_beats (out_wr_req_beats),
+      .out_wr_dat_valid (out_wr_dat_valid),
+      .out_wr_dat_ready (out_wr_dat_ready),
+      .out_wr_dat_data  (out_wr_dat_data),
+      .out_wr_dat_strb  (out_wr_dat_strb),
+      .out_wr_dat_last  (out_wr_dat_last),
+      .out_wr_rsp_valid (out_wr_rsp_valid),
+      .out_wr_rsp_err   (out_wr_rsp_err),
+      .uci_cc_req_valid (uci_cc_req_valid),
+      .uci_cc_req_ready (uci_cc_req_ready),
+      .uci_cc_req_log2n (uci_cc_req_log2n),
+      .uci_cc_req_k     (uci_cc_req_k),
+      .uci_cc_req_e     (uci_cc_req_e),
+      .uci_cc_req_npc   (uci_cc_req_npc),
+      .tbl_valid        (tbl_valid),
+      .tbl_target       (tbl_target),
+      .tbl_sel          (tbl_sel),
+      .tbl_addr         (tbl_addr),
+      .tbl_data         (tbl_data),
+      .uci_cc_done_pulse(uci_cc_done_pulse),
+      .busy             ()
+  );
+
+  // ===========================================================================
   // Blind-search scheduler
   // ===========================================================================
   tmg_bsched u_bsched (
       .clk               (clk),
       .rst_n             (rst_n),
-      .job_valid         (job_valid),
-      .job_ready         (job_ready),
+      .job_valid         (sched_job_valid),
+      .job_ready         (sched_job_ready),
       .job_data          (job_data),
-      .res_valid         (res_valid),
-      .res_ready         (res_ready),
-      .res_data          (res_data),
+      .res_valid         (sched_res_valid),
+      .res_ready         (sched_res_ready),
+      .res_data          (sched_res_data),
       .abort_hp          (abort_hp),
       .abort_np          (abort_np),
       .rr_start_valid    (rr_start_valid),
@@ -722,6 +845,13 @@ module tmg_top #(
       .cc_req_log2n (cc_req_log2n),
       .cc_req_k     (cc_req_k),
       .cc_req_e     (cc_req_e),
+      .uci_cc_req_valid (uci_cc_req_valid),
+      .uci_cc_req_ready (uci_cc_req_ready),
+      .uci_cc_req_log2n (uci_cc_req_log2n),
+      .uci_cc_req_k     (uci_cc_req_k),
+      .uci_cc_req_e     (uci_cc_req_e),
+      .uci_cc_req_npc   (uci_cc_req_npc),
+      .uci_cc_done_pulse(uci_cc_done_pulse),
       .tbl_valid    (tbl_valid),
       .tbl_target   (tbl_target),
       .tbl_sel      (tbl_sel),
