@@ -20,10 +20,38 @@ ADDRESS_SPACE = 1 << 40
 # Error ranges
 # ===========================================================================
 class ErrorMap:
-    """Address ranges that answer an error response, per direction."""
+    """Address ranges that answer an error response, per direction.
+
+    A counted read range lets `skip` read bursts that touch it pass, then
+    answers the next `count` bursts that touch it with its error.
+    """
 
     def __init__(self):
         self.ranges = []
+        self.counted = []
+
+    def add_counted(self, start, length, response, skip=0, count=1):
+        entry = [start, start + length, int(response), skip, count]
+        self.counted.append(entry)
+        return entry
+
+    def remove_counted(self, entry):
+        self.counted.remove(entry)
+
+    def begin_read(self, address, beats):
+        """Counted ranges that fail this read burst; updates their counts."""
+        stop = address + BEAT_BYTES * beats
+        active = []
+        for entry in self.counted:
+            start, end, response, skip, count = entry
+            if count <= 0 or not (start < stop and address < end):
+                continue
+            if skip:
+                entry[3] -= 1
+                continue
+            entry[4] -= 1
+            active.append(entry)
+        return active
 
     def add(self, start, length, response, reads=True, writes=True):
         entry = (start, start + length, int(response), reads, writes)
@@ -35,10 +63,14 @@ class ErrorMap:
 
     def clear(self):
         self.ranges.clear()
+        self.counted.clear()
 
-    def lookup(self, address, length, write):
+    def lookup(self, address, length, write, active=()):
         for start, stop, response, reads, writes in self.ranges:
             if (writes if write else reads) and start < address + length and address < stop:
+                return response
+        for start, stop, response, _, _ in active:
+            if start < address + length and address < stop:
                 return response
         return int(AxiResp.OKAY)
 
@@ -131,11 +163,13 @@ class MemoryRead(AxiSlaveRead):
 
             address = int(ar.araddr) - int(ar.araddr) % BEAT_BYTES
             beats = int(ar.arlen) + 1
+            active = self.owner.errors.begin_read(address, beats)
             for beat in range(beats):
                 r = self.r_channel._transaction_obj()
                 r.rid = int(ar.arid)
                 r.rlast = int(beat == beats - 1)
-                response = self.owner.errors.lookup(address, BEAT_BYTES, write=False)
+                response = self.owner.errors.lookup(address, BEAT_BYTES, write=False,
+                                                    active=active)
                 r.rresp = response
                 if response:
                     data = self.owner.garbage(BEAT_BYTES)

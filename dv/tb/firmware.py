@@ -8,10 +8,10 @@ from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
 
 from tmg_model import block as model_block
-from tmg_model.layout import (DESC_BYTES, REC_BYTES, RING_HP, RING_NP, ST_ABORTED, TYPE_DCI,
-                              TYPE_UCI, Record)
+from tmg_model.layout import (DESC_BYTES, REC_BYTES, RING_HP, RING_NP, ST_ABORTED, ST_NOT_FOUND,
+                              ST_OK, TYPE_DCI, TYPE_UCI, Record)
 
-from .defs import D
+from .defs import D, ROOT
 from .scoreboard import Expected
 
 RING_REG = {RING_HP: D.REG_HP_BASE_LO, RING_NP: D.REG_NP_BASE_LO}
@@ -26,6 +26,17 @@ ABORTING_BIT = {RING_HP: 1 << D.STAT_HP_ABORTING_BIT, RING_NP: 1 << D.STAT_NP_AB
 IRQ_DRAINED_BIT = {RING_HP: 1 << D.IRQ_HP_DRAINED_BIT, RING_NP: 1 << D.IRQ_NP_DRAINED_BIT}
 IRQ_RECORD = 1 << D.IRQ_RECORD_BIT
 PAGE = 4096
+
+
+def built_units():
+    """Model units that the top-level file list holds."""
+    sources = (ROOT / "rtl" / "tmg.f").read_text()
+    units = ["watchdog"]
+    if "rtl/bp/" in sources:
+        units.append("bp")
+    if "rtl/uci/" in sources:
+        units.append("uci")
+    return tuple(units)
 
 
 # ===========================================================================
@@ -99,7 +110,7 @@ class Firmware(uvm_component):
         self.rng = env.rng
         self.layout = Layout()
         self.allocator = Allocator(self.layout, self.rng)
-        self.model = model_block.BlockModel()
+        self.model = model_block.BlockModel(units=built_units())
         self.mode = "both"
         self.poll_interval = 1
         self.consume_enabled = True
@@ -135,6 +146,25 @@ class Firmware(uvm_component):
     async def write_ctrl(self, value, mirror=True):
         await self.write_reg(D.REG_CTRL, value, mirror=mirror)
         self.ctrl = value & (ENABLE_BIT[RING_HP] | ENABLE_BIT[RING_NP])
+
+    async def set_bp(self, shift=None, stable=None, osc=None, noprog=None, wdog=None):
+        """Writes the BP registers that are given, with no job in flight.
+
+        The engines sample these registers when they accept a job, and the
+        model reads them when the descriptors are published, so a change
+        waits until every predicted record has been written.
+        """
+        if self.scoreboard.pending():
+            raise AssertionError("BP registers changed with jobs in flight")
+        for address, value in ((D.REG_BP_SHIFT, shift), (D.REG_BP_STABLE, stable),
+                               (D.REG_BP_OSC, osc), (D.REG_BP_NOPROG, noprog),
+                               (D.REG_WDOG_BP, wdog)):
+            if value is not None:
+                await self.write_reg(address, value)
+                readback = await self.read_reg(address)
+                if readback != value:
+                    raise AssertionError(f"register {address:#05x} reads {readback:#x} after "
+                                         f"writing {value:#x}")
 
     # -------------------------------------------------------------------------
     # Set-up
@@ -276,12 +306,16 @@ class Firmware(uvm_component):
                 raise AssertionError(f"model fetched {len(records)} descriptors, {len(jobs)} "
                                      "published")
             outcomes = result.outcomes.get(ring, {})
+            leaders = result.leaders[ring]
             for position, (job, record) in enumerate(zip(jobs, records)):
                 self._check_prediction(job, record)
                 self._allow_buffers(job, record)
+                head = leaders[position]
                 entry = Expected(ring=ring, seq=record.seq, record=record, job=job,
-                                 outcome=outcomes.get(position))
+                                 outcome=outcomes.get(position),
+                                 leader_seq=None if head is None else records[head].seq)
                 job.notes["seq"] = record.seq
+                job.notes["predicted"] = record
                 self.scoreboard.expect(entry)
 
     def _allow_buffers(self, job, record):
@@ -296,7 +330,11 @@ class Firmware(uvm_component):
 
     @staticmethod
     def _check_prediction(job, record):
-        """Noise-free frames must decode to what was sent, in the model first."""
+        """Noise-free frames must decode to what was sent, in the model first,
+        and a candidate of noise alone never reports a payload."""
+        if job.notes.get("noise") and record.found:
+            raise AssertionError(f"model reports a payload for {job.label}, which carries noise "
+                                 "only")
         if not job.expects_payload:
             return
         payload = tuple(int(b) for b in job.payload)
@@ -330,6 +368,8 @@ class Firmware(uvm_component):
         if entry.job is not None:
             self._remove_error(entry.job)
             job = entry.job
+            if job.notes.get("noise") and record.found:
+                raise AssertionError(f"record of {job.label}, noise only, reports a payload")
             if job.expects_payload and record.status == D.ST_OK:
                 payload = tuple(int(b) for b in job.payload)
                 if tuple(record.payload[:len(payload)]) != payload:
@@ -416,12 +456,44 @@ class Firmware(uvm_component):
     # -------------------------------------------------------------------------
     # Abort
     # -------------------------------------------------------------------------
+    def add_read_fault(self, address, length, response, skip=0, count=1):
+        """A counted read error in the memory and in the shadow model."""
+        entry = self.memory.errors.add_counted(address, length, response, skip, count)
+        self.model.add_read_fault(address, length, response, skip, count)
+        return entry
+
     def allow_abort(self, ring):
-        """Every record still expected on the ring may now read ABORTED."""
+        """Every record still expected on the ring may now read ABORTED.
+
+        Whether a job had its result before the abort depends on timing, so
+        each job may complete with its predicted record or ABORTED. A group
+        member follows its leader's actual record: a leader with a decode
+        outcome gives the predicted copy and never ABORTED, an aborted leader
+        gives ABORTED only, and a leader that ended with an error leaves the
+        member's own decode or ABORTED.
+        """
         for entry in self.scoreboard.expected[ring]:
             aborted = Record(ring=ring, seq=entry.seq, status=ST_ABORTED,
                              tag=entry.record.tag)
-            entry.alternatives.append(aborted)
+            if entry.leader_seq is None:
+                entry.alternatives.append(aborted)
+                continue
+            entry.resolve = self._member_outcomes(entry, aborted)
+
+    @staticmethod
+    def _member_outcomes(entry, aborted):
+        def resolve(scoreboard):
+            predicted = [entry.record] + list(entry.alternatives)
+            leader = scoreboard.matched_record(entry.ring, entry.leader_seq)
+            if leader is None:
+                raise AssertionError(f"record of seq {entry.seq} before its leader "
+                                     f"{entry.leader_seq}")
+            if leader.status == ST_ABORTED:
+                return [aborted]
+            if leader.status in (ST_OK, ST_NOT_FOUND):
+                return predicted
+            return predicted + [aborted]
+        return resolve
 
     async def abort(self, ring, limit_cycles=20000):
         """Aborts a ring and waits for its drain."""

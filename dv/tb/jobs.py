@@ -110,14 +110,14 @@ class JobFactory:
     def rnti(self):
         return int(self.rng.integers(1, 0xFFF0))
 
-    def channel(self, bits, es_n0_db, magnitude):
+    def channel(self, bits, es_n0_db, magnitude, scale=demapper.LLR_SCALE):
         if es_n0_db is None:
             return demapper.noise_free(bits, magnitude).tobytes()
-        return demapper.awgn(bits, es_n0_db, self.rng).tobytes()
+        return demapper.awgn(bits, es_n0_db, self.rng, scale).tobytes()
 
     def dci(self, K, E, log2n=None, list_log2=0, rntis=None, tx_rnti=None, es_n0_db=None,
             magnitude=demapper.NOISE_FREE_MAGNITUDE, link=False, link_es_n0_db=None,
-            label="", **fields):
+            label="", scale=demapper.LLR_SCALE, **fields):
         """A DCI candidate carrying a random payload of K - 24 bits."""
         if log2n is None:
             log2n = construct.select_n(K, E, construct.N_MAX_DOWNLINK).bit_length() - 1
@@ -134,8 +134,8 @@ class JobFactory:
         linked = None
         if link:
             linked = self.channel(bits, link_es_n0_db if link_es_n0_db is not None else es_n0_db,
-                                  magnitude)
-        return Job(desc=desc, llr=self.channel(bits, es_n0_db, magnitude), linked=linked,
+                                  magnitude, scale)
+        return Job(desc=desc, llr=self.channel(bits, es_n0_db, magnitude, scale), linked=linked,
                    payload=payload, rnti=tx_rnti, noise_free=es_n0_db is None,
                    label=label or f"DCI K{K} E{E} N{1 << log2n} L{1 << list_log2}")
 
@@ -151,6 +151,52 @@ class JobFactory:
         return Job(desc=desc, llr=self.channel(bits, es_n0_db, magnitude), payload=payload,
                    noise_free=es_n0_db is None,
                    label=label or f"PBCH E{E} N{1 << log2n} L{1 << list_log2}")
+
+    def noise(self, K, E, es_n0_db, log2n=None, list_log2=0, rntis=None,
+              scale=demapper.LLR_SCALE, label="", **fields):
+        """A DCI candidate that nobody sent: the demapper sees noise only."""
+        if log2n is None:
+            log2n = construct.select_n(K, E, construct.N_MAX_DOWNLINK).bit_length() - 1
+        rntis = list(rntis) if rntis is not None else [self.rnti()]
+        n0 = 10.0 ** (-es_n0_db / 10.0)
+        received = self.rng.normal(0.0, np.sqrt(n0 / 2.0), E)
+        llr = np.clip(np.round(scale * 2.0 * np.sqrt(2.0) * received / n0), -128, 127)
+        desc = Descriptor(type=TYPE_DCI, K=K, E=E, log2n=log2n, list_log2=list_log2,
+                          term=TERM_CRC, tag=self.next_tag(), rnti_cnt=len(rntis),
+                          rntis=rntis + [0] * (4 - len(rntis)))
+        for name, value in fields.items():
+            setattr(desc, name, value)
+        job = Job(desc=desc, llr=llr.astype(np.int8).tobytes(),
+                  label=label or f"noise K{K} E{E} N{1 << log2n}")
+        job.notes["noise"] = True
+        return job
+
+    def weak_pbch(self, sent=True, label="", **fields):
+        """PBCH whose every recovered LLR is -1, 0 or +1, not all zero.
+
+        The first N bytes carry the frame's signs at magnitude 1 (or random
+        values of -1, 0 and +1 when nothing was sent) and the repeated bytes
+        are 0, so no sum leaves [-1, +1].
+        """
+        log2n = 9
+        N = 1 << log2n
+        payload = self.rng.integers(0, 2, PBCH_A).astype(np.uint8)
+        if sent:
+            bits, checked = pbch_frame(payload, PBCH_E, log2n)
+            self.py3gpp_frames += checked
+            llr = (1 - 2 * bits.astype(np.int64))
+        else:
+            llr = self.rng.integers(-1, 2, PBCH_E)
+            llr[0] = 1
+        llr[N:] = 0
+        desc = Descriptor(type=TYPE_PBCH, K=PBCH_K, E=PBCH_E, log2n=log2n, list_log2=0,
+                          term=TERM_CRC, tag=self.next_tag())
+        for name, value in fields.items():
+            setattr(desc, name, value)
+        job = Job(desc=desc, llr=llr.astype(np.int8).tobytes(), payload=payload if sent else None,
+                  label=label or ("weak PBCH" if sent else "PBCH of weak noise"))
+        job.notes["noise"] = not sent
+        return job
 
     def blank_pbch(self, label="blank PBCH"):
         desc = Descriptor(type=TYPE_PBCH, K=PBCH_K, E=PBCH_E, log2n=9, list_log2=0,

@@ -63,6 +63,7 @@ class PortMonitor:
         self.beat_listeners = []
         self.aw_listeners = []
         self.ar_listeners = []
+        self.read_done_listeners = []
         self.reset_listeners = []
         self.irq = 0
         self.irq_event = Event()
@@ -71,6 +72,10 @@ class PortMonitor:
         self.read_beats = 0
         self.reset_cycles = 0
         self.apb_access = None
+        # Outputs checked in the cycle before the edge that ends a reset. PREADY
+        # is left to the reset test, which sees it rise with rst_n in that cycle.
+        self.check_release = tuple(name for name in self.OUTPUTS_LOW_IN_RESET
+                                   if name != "s_apb_pready")
 
     # -------------------------------------------------------------------------
     # State seen by tests
@@ -103,13 +108,11 @@ class PortMonitor:
             in_reset = rst_n != 1
 
             if in_reset:
-                # Reset is synchronous, so the outputs must be low from the second
-                # edge that samples rst_n low, when the first has reset the block.
+                # Reset is synchronous and the outputs are registered, so the values
+                # sampled here are low from the second edge that samples rst_n low,
+                # after the first has reset the block.
                 if self.reset_seen and self.was_reset:
-                    for name in self.OUTPUTS_LOW_IN_RESET:
-                        if _bit(getattr(dut, name)) != 0:
-                            raise PortError(f"cycle {self.cycle}: {name} is "
-                                            f"{getattr(dut, name).value} with rst_n low")
+                    self._check_reset_outputs("with rst_n low")
                 if not self.was_reset:
                     for listener in self.reset_listeners:
                         listener(self.cycle)
@@ -121,11 +124,20 @@ class PortMonitor:
                 continue
             if not self.reset_seen:
                 continue
+            if self.was_reset and self.check_release:
+                # the cycle before the first edge that samples rst_n high
+                self._check_reset_outputs("in the last cycle of reset", self.check_release)
             self.was_reset = False
             self._sample_apb()
             self._sample_reads()
             self._sample_writes()
             self._sample_irq()
+
+    def _check_reset_outputs(self, when, names=OUTPUTS_LOW_IN_RESET):
+        for name in names:
+            if _bit(getattr(self.dut, name)) != 0:
+                raise PortError(f"cycle {self.cycle}: {name} is {getattr(self.dut, name).value} "
+                                f"{when}")
 
     def _drop_traffic(self):
         self.reads.clear()
@@ -180,6 +192,8 @@ class PortMonitor:
             self.read_beats += 1
             if burst.received == burst.beats:
                 self.reads.popleft()
+                for listener in self.read_done_listeners:
+                    listener(burst, self.cycle)
 
         if arvalid and _bit(dut.m_axi_arready):
             address = int(dut.m_axi_araddr.value)

@@ -30,6 +30,10 @@ class Expected:
     job: object = None
     outcome: object = None
     alternatives: list = field(default_factory=list)
+    # ring sequence number of the group leader, for every other group member
+    leader_seq: int = None
+    # callable(scoreboard) giving the legal records, in place of the two fields above
+    resolve: object = None
 
 
 @dataclass
@@ -102,6 +106,13 @@ class Scoreboard(uvm_scoreboard):
             raise ScoreboardError(f"model sequence gap on ring {entry.ring}: "
                                   f"{queue[-1].seq} then {entry.seq}")
         queue.append(entry)
+
+    def matched_record(self, ring, seq):
+        """The record that the block wrote for `seq` of `ring`, or None."""
+        for entry, record in reversed(self.matched[ring]):
+            if entry.seq == seq:
+                return record
+        return None
 
     def pending(self, ring=None):
         rings = (ring,) if ring is not None else (RING_HP, RING_NP)
@@ -240,7 +251,10 @@ class Scoreboard(uvm_scoreboard):
                                   f"seq {record.seq}, expected {entry.seq}")
         if record.phase != phase:
             raise ScoreboardError(f"cycle {cycle}: record phase {record.phase}, expected {phase}")
-        candidates = [entry.record] + list(entry.alternatives)
+        if entry.resolve is not None:
+            candidates = entry.resolve(self)
+        else:
+            candidates = [entry.record] + list(entry.alternatives)
         differences = [candidate.same_fields(record) for candidate in candidates]
         if all(differences):
             label = getattr(entry.job, "label", "")

@@ -9,14 +9,20 @@ returns the completion records of each ring in ring order together with the
 memory writes. Records of the two rings are written into the completion ring
 high-priority ring first, which is one of the orders that the specification
 allows; a testbench matches records by ring and sequence number.
+
+A decode job with BP_EN runs the BP pass first when the build has the BP
+engine (unit "bp"), with the BP registers as written. Timing is not modelled:
+a BP watchdog expiry is predicted only for a limit of 0, and abort outcomes
+are left to the testbench.
 """
 
 from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import checks, codecon, ratercv, scl_fixed, uci
-from .layout import (BP_NOT_RUN, DESC_BYTES, ENGINE_NONE, ENGINE_SCL, REC_BYTES, RING_HP,
+from . import bp, checks, codecon, ratercv, scl_fixed, uci
+from .layout import (BP_NOT_RUN, BP_RESOLVED, BP_WATCHDOG, DESC_BYTES, ENGINE_BP, ENGINE_NONE,
+                     ENGINE_SCL, REC_BYTES, RING_HP,
                      RING_NP, ST_ERR_DESC_DECERR, ST_ERR_DESC_SLVERR, ST_ERR_RD_DECERR,
                      ST_ERR_RD_SLVERR, ST_ERR_WR_DECERR, ST_ERR_WR_SLVERR, ST_NOT_FOUND,
                      ST_OK, ST_UNSUPPORTED, TYPE_DCI, TYPE_UCI, Descriptor,
@@ -52,6 +58,7 @@ REG_ECC_UNCORR = 0x0A4
 REG_ECC_FIRST = 0x0A8
 REG_ECC_INJECT = 0x0AC
 REG_INTERNAL_ERR = 0x0B0
+REG_WDOG_EXP = 0x0B4
 
 CTRL_HP_EN = 1 << 0
 CTRL_NP_EN = 1 << 1
@@ -84,7 +91,7 @@ UNIT_REGS = {
     REG_BP_STABLE:  (2,       0x3F,    "bp"),
     REG_BP_OSC:     (2,       0x3F,    "bp"),
     REG_BP_NOPROG:  (4,       0x3F,    "bp"),
-    REG_WDOG_BP:    (0x01000, 0xFFFFF, "bp"),
+    REG_WDOG_BP:    (0x02000, 0xFFFFF, "bp"),
     REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
     REG_WDOG_UCI:   (0x10000, 0xFFFFF, "uci"),
     REG_ECC_INJECT: (0,       0xFFFFFFFF, "error"),
@@ -126,7 +133,16 @@ class JobOutcome:
     metric: int = 0
     engine: int = ENGINE_NONE
     payload: tuple = ()
+    bp_class: int = BP_NOT_RUN
+    bp_iters: int = 0
+    retried: int = 0
     scl: object = None
+    bp: object = None
+
+    @property
+    def decided(self):
+        """A decode outcome that followers may copy."""
+        return self.status in (ST_OK, ST_NOT_FOUND)
 
 
 @dataclass
@@ -135,6 +151,8 @@ class RunResult:
     descriptors: dict = field(default_factory=lambda: {RING_HP: [], RING_NP: []})
     writes: list = field(default_factory=list)
     outcomes: dict = field(default_factory=dict)
+    # per record: position of its group leader in this run, or None
+    leaders: dict = field(default_factory=lambda: {RING_HP: [], RING_NP: []})
 
 
 class BlockModel:
@@ -156,8 +174,17 @@ class BlockModel:
         self.halted = False
         self.fatal = False
         self.internal_errors = 0
+        self.wdog_expiries = 0
         self.unit_values = {addr: reset for addr, (reset, _, _) in UNIT_REGS.items()}
         self.pending = []
+        self.read_faults = []
+
+    def add_read_fault(self, address, length, response, skip=0, count=1):
+        """Reads touching [address, address + length) answer `response`, after
+        `skip` reads that pass, for `count` reads."""
+        entry = [address, address + length, response, skip, count]
+        self.read_faults.append(entry)
+        return entry
 
     def status(self):
         value = 0
@@ -216,6 +243,8 @@ class BlockModel:
             return 0, 0
         if address == REG_INTERNAL_ERR:
             return self.internal_errors, 0
+        if address == REG_WDOG_EXP:
+            return self.wdog_expiries, 0
         ring, offset = self._ring_at(address)
         if ring is None:
             return 0, 1
@@ -231,6 +260,10 @@ class BlockModel:
         if address % 4 or address > 0xFFF:
             return 1
         mask = _strobe_mask(strb)
+        if address == REG_WDOG_EXP:
+            if mask:
+                self.wdog_expiries = 0
+            return 0
         if address in (REG_ID, REG_STATUS, REG_INTERNAL_ERR) or address in READ_ONLY_COUNTERS:
             return 0
         if address == REG_CTRL:
@@ -353,7 +386,42 @@ class BlockModel:
     # -------------------------------------------------------------------------
     def _read(self, address, length):
         response = self.memory.response(address, length)
+        for entry in self.read_faults:
+            start, stop, fault, skip, count = entry
+            if not (start < address + length and address < stop) or count <= 0:
+                continue
+            if skip:
+                entry[3] -= 1
+                continue
+            entry[4] -= 1
+            if response == RESP_OKAY:
+                response = fault
         return self.memory.read(address, length), response
+
+    def bp_settings(self, desc):
+        values = self.unit_values
+        return bp.BpSettings(term=desc.term, iter_cap=desc.bp_iter, scale=desc.bp_scale,
+                             shift=values[REG_BP_SHIFT], stable=values[REG_BP_STABLE],
+                             osc=values[REG_BP_OSC], noprog=values[REG_BP_NOPROG])
+
+    def _count_internal(self):
+        self.internal_errors = min(self.internal_errors + 1, COUNTER_MAX)
+        self.irq_status |= IRQ_INTERNAL
+
+    def bp_pass(self, desc, llr6, tables, rntis):
+        """(class, iterations, BpResult or None) of the BP pass of one job."""
+        if self.unit_values[REG_WDOG_BP] < bp_first_iteration_cycles(desc.log2n):
+            # The limit ends the pass before iteration 1 can finish: the load
+            # takes N/16 cycles and an iteration at least one cycle per stage
+            # pass. A limit above that depends on timing that the model leaves out.
+            self.wdog_expiries = min(self.wdog_expiries + 1, COUNTER_MAX)
+            self.irq_status |= IRQ_WATCHDOG
+            return BP_WATCHDOG, 0, None
+        targets = rntis if desc.type == TYPE_DCI else ()
+        result = bp.bp_decode(llr6, tables, targets, settings=self.bp_settings(desc))
+        if result.internal_error:
+            self._count_internal()
+        return result.cls, result.iters, result
 
     @staticmethod
     def _read_status(response):
@@ -368,8 +436,6 @@ class BlockModel:
         if response != RESP_OKAY:
             return JobOutcome(status=self._read_status(response))
 
-        if desc.bp_en and "bp" in self.units:
-            raise NotImplementedError("the BP pass is not part of this model")
         primary = np.frombuffer(data, dtype=np.int8).astype(np.int64)
         if linked is not None:
             linked = np.frombuffer(linked, dtype=np.int8).astype(np.int64)
@@ -379,16 +445,28 @@ class BlockModel:
 
         job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
         tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
+
+        # BP pass
+        bp_class, bp_iters, bp_result = BP_NOT_RUN, 0, None
+        if desc.bp_en and "bp" in self.units:
+            bp_class, bp_iters, bp_result = self.bp_pass(desc, llr6, tables, rntis)
+            if bp_class == BP_RESOLVED:
+                rnti = rntis[bp_result.rnti_idx] if desc.type == TYPE_DCI else 0
+                return JobOutcome(status=ST_OK, found=True, rnti=rnti, engine=ENGINE_BP,
+                                  payload=tuple(int(b) for b in bp_result.payload),
+                                  bp_class=bp_class, bp_iters=bp_iters, bp=bp_result)
+
+        # SCL, with the unshifted LLRs
         result = scl_fixed.decode_scl(llr6, tables, desc.list_size, rntis, trace=False)
         if result.internal_error:
-            self.internal_errors = min(self.internal_errors + 1, COUNTER_MAX)
-            self.irq_status |= IRQ_INTERNAL
+            self._count_internal()
         if not result.found:
-            return JobOutcome(status=ST_NOT_FOUND, engine=ENGINE_SCL, scl=result)
+            return JobOutcome(status=ST_NOT_FOUND, engine=ENGINE_SCL, bp_class=bp_class,
+                              bp_iters=bp_iters, scl=result, bp=bp_result)
         rnti = rntis[result.rnti_index] if desc.type == TYPE_DCI else 0
         return JobOutcome(status=ST_OK, found=True, rnti=rnti, metric=result.metric,
                           engine=ENGINE_SCL, payload=tuple(int(b) for b in result.payload),
-                          scl=result)
+                          bp_class=bp_class, bp_iters=bp_iters, scl=result, bp=bp_result)
 
     def encode(self, desc, result):
         """Status of one UCI job; its output image goes to memory when the write succeeds."""
@@ -412,7 +490,9 @@ class BlockModel:
         record = Record(**{**base.__dict__})
         record.status = outcome.status
         record.engine = outcome.engine
-        record.bp_class = BP_NOT_RUN
+        record.bp_class = outcome.bp_class
+        record.bp_iters = outcome.bp_iters
+        record.retried = outcome.retried
         own = desc.job_rntis() if desc.type == TYPE_DCI else []
         matched = outcome.found and (desc.type != TYPE_DCI or outcome.rnti in own)
         if outcome.found and not matched:
@@ -429,11 +509,19 @@ class BlockModel:
     # Rings
     # -------------------------------------------------------------------------
     def _fetch_all(self, ring):
-        """Descriptors from CI to PI, with their ring index and fetch status."""
+        """Descriptors from CI to PI, with their ring index and fetch status.
+
+        An occasion-start descriptor that passes its checks is followed at
+        once by the scan, one read of each of its OCC_CNT descriptors; its
+        members' fetches come after. Returns the fetched list and the scan
+        response of every scanned position.
+        """
         state = self.rings[ring]
         fetched = []
+        scanned = {}
         if not state.enabled or state.aborting or self.halted or state.size == 0:
-            return fetched
+            return fetched, scanned
+        scan_end = 0
         while state.ci != state.pi:
             index = state.ci
             address = state.base + DESC_BYTES * index
@@ -442,10 +530,20 @@ class BlockModel:
             seq = state.seq
             state.seq = (state.seq + 1) & 0xFFFF
             state.ci = (state.ci + 1) % state.size
-            fetched.append((index, seq, response, Descriptor.unpack(data), visible))
-        return fetched
+            desc = Descriptor.unpack(data)
+            position = len(fetched)
+            fetched.append((index, seq, response, desc, visible))
+            starts = (ring == RING_HP and position >= scan_end and response == RESP_OKAY
+                      and desc.type == TYPE_DCI and desc.occ_start
+                      and checks.field_check(desc, ring, visible) == ST_OK)
+            if starts:
+                for offset in range(desc.occ_cnt):
+                    member = state.base + DESC_BYTES * ((index + offset) % state.size)
+                    scanned[position + offset] = self._read(member, DESC_BYTES)[1]
+                scan_end = position + desc.occ_cnt
+        return fetched, scanned
 
-    def _plan_groups(self, ring, fetched, statuses):
+    def _plan_groups(self, ring, fetched, statuses, scanned):
         """Leader position of every fetched descriptor, and the RNTI union per leader."""
         leader = list(range(len(fetched)))
         unions = {}
@@ -453,17 +551,18 @@ class BlockModel:
             return leader, unions
         position = 0
         while position < len(fetched):
-            _, _, response, desc, _ = fetched[position]
-            starts = (response == RESP_OKAY and statuses[position] == ST_OK
-                      and desc.type == TYPE_DCI and desc.occ_start)
-            if not starts:
+            desc = fetched[position][3]
+            if position not in scanned or not desc.occ_start:
                 position += 1
                 continue
             members = range(position, min(position + desc.occ_cnt, len(fetched)))
             latest = {}
             for member in members:
-                _, _, member_response, member_desc, _ = fetched[member]
-                if (member_response != RESP_OKAY or statuses[member] != ST_OK
+                member_desc = fetched[member][3]
+                scan_check = checks.field_check(member_desc, ring, None)
+                if member != position and member_desc.occ_start:
+                    scan_check = checks.field_check(member_desc, ring, fetched[member][4])
+                if (scanned.get(member) != RESP_OKAY or scan_check != ST_OK
                         or member_desc.link or member_desc.type != TYPE_DCI):
                     continue
                 key = group_key(member_desc)
@@ -484,14 +583,15 @@ class BlockModel:
         """Fetch and complete every visible descriptor of the enabled rings."""
         result = RunResult()
         for ring in (RING_HP, RING_NP):
-            fetched = self._fetch_all(ring)
+            fetched, scanned = self._fetch_all(ring)
             statuses = [checks.field_check(desc, ring, visible) if response == RESP_OKAY
                         else None for _, _, response, desc, visible in fetched]
-            leader, unions = self._plan_groups(ring, fetched, statuses)
+            leader, unions = self._plan_groups(ring, fetched, statuses, scanned)
             outcomes = {}
 
             for position, (index, seq, response, desc, _) in enumerate(fetched):
                 base = Record(ring=ring, seq=seq, tag=desc.tag)
+                head = leader[position]
                 if response != RESP_OKAY:
                     base.tag = 0
                     base.status = (ST_ERR_DESC_SLVERR if response == RESP_SLVERR
@@ -503,23 +603,35 @@ class BlockModel:
                 elif desc.type == TYPE_UCI:
                     base.status = self.encode(desc, result)
                     record = base
-                else:
-                    head = leader[position]
-                    if head not in outcomes:
-                        rntis = []
-                        if desc.type == TYPE_DCI:
-                            rntis = unions.get(head) or desc.job_rntis()
-                        outcomes[head] = self.decode(desc, rntis)
+                elif head != position and head in outcomes and outcomes[head].decided:
                     record = self.member_record(base, desc, outcomes[head])
-                    if head != position:
-                        record.follower = 1
-                        record.leader = fetched[head][0]
+                    record.follower = 1
+                    record.leader = fetched[head][0]
+                else:
+                    # a leader, an ungrouped job, or a follower whose leader has no outcome
+                    rntis = []
+                    if desc.type == TYPE_DCI:
+                        rntis = unions.get(position) or desc.job_rntis()
+                        if head != position:
+                            rntis = desc.job_rntis()
+                    outcomes[position] = self.decode(desc, rntis)
+                    record = self.member_record(base, desc, outcomes[position])
+                if head == position and response != RESP_OKAY:
+                    outcomes[position] = JobOutcome(status=base.status)
                 result.records[ring].append(record)
                 result.descriptors[ring].append(desc)
+                result.leaders[ring].append(head if head != position else None)
                 self.pending.append(record)
             result.outcomes[ring] = outcomes
         self._flush(result)
         return result
+
+
+def bp_first_iteration_cycles(log2n):
+    """Fewest cycles from BP acceptance to the end of iteration 1."""
+    N = 1 << log2n
+    passes = -(-N // 256)
+    return N // 16 + 2 * log2n * passes
 
 
 def unique(values):

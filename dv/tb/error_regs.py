@@ -1,0 +1,81 @@
+# ---------------------------------------------------------------------------
+# error_regs.py : error unit and watchdog registers over the block model
+# ---------------------------------------------------------------------------
+"""Register view of the interface specification, sections 3.1 and 3.7, for
+the registers from 0x090 up, on top of the block model.
+
+The counts of the error unit depend on injected store errors that the block
+model does not run, so a test sets the values that it expects with
+``expect_count`` and ``expect_first``; a write then clears them as the
+register file does. Every other register is the model's.
+"""
+
+from tmg_model.block import BlockModel
+
+from .defs import D
+
+WDOG_RESET = {D.REG_WDOG_BP: 0x02000, D.REG_WDOG_SCL: 0x02000, D.REG_WDOG_UCI: 0x10000}
+INJECT_WRITABLE = 0x00FF_FF37
+COUNT_REGS = (D.REG_ECC_CORR, D.REG_ECC_UNCORR, D.REG_WDOG_EXP)
+FIRST_VALID = 1 << D.EF_VALID_BIT
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+
+
+class ErrorRegisterModel(BlockModel):
+
+    def reset(self):
+        super().reset()
+        self.unit_values.update(WDOG_RESET)
+        self.unit_values[D.REG_ECC_INJECT] = 0
+        self.counts = {address: 0 for address in COUNT_REGS}
+        self.first = 0
+
+    # Values the test predicts from the errors it injected
+    def expect_count(self, address, value):
+        self.counts[address] = value
+
+    def expect_first(self, value):
+        self.first = value
+
+    def inject_taken(self):
+        """The block cleared ARM after a once-mode injection."""
+        if not self.unit_values[D.REG_ECC_INJECT] & (1 << D.EI_PERSIST_BIT):
+            self.unit_values[D.REG_ECC_INJECT] &= ~(1 << D.EI_ARM_BIT)
+
+    def apb_read(self, address):
+        if address in COUNT_REGS:
+            return self.counts[address], 0
+        if address == D.REG_ECC_FIRST:
+            return self.first, 0
+        return super().apb_read(address)
+
+    def apb_write(self, address, data, strb=0xF):
+        mask = strobe_mask(strb)
+        if address in COUNT_REGS:
+            if mask:
+                self.counts[address] = 0
+            return 0
+        if address == D.REG_INTERNAL_ERR:
+            if mask:
+                self.internal_errors = 0
+            return 0
+        if address == D.REG_ECC_FIRST:
+            if data & mask & FIRST_VALID:
+                self.first = 0
+            return 0
+        if address == D.REG_ECC_INJECT:
+            old = self.unit_values[address]
+            self.unit_values[address] = (old & ~mask | data & mask) & INJECT_WRITABLE
+            return 0
+        return super().apb_write(address, data, strb)
+
+
+def install(firmware):
+    """Gives the firmware's shadow model this register view; call before the
+    first register access of a test."""
+    model = ErrorRegisterModel(memory=firmware.model.memory, units=tuple(firmware.model.units))
+    firmware.model = model
+    return model
