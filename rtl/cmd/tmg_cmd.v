@@ -62,20 +62,32 @@ module tmg_cmd (
     res_ready,
     res_data,
     abort_hp,
-    abort_np
+    abort_np,
+    cache_ecc_valid,
+    cache_ecc_uncorrectable,
+    cache_ecc_entry,
+    cache_ecc_syndrome,
+    internal_err_pulse,
+    cache_inject_arm,
+    inject_double,
+    inject_bit0,
+    inject_bit1,
+    cache_inject_taken_pulse
 );
 
   `include "tmg_defs.vh"
 
-  // UCI jobs pass their checks and then complete as UNSUPPORTED unless an
-  // encoder takes them from the job stream.
-  parameter HAS_UCI = 0;
+  // UCI jobs leave on the job stream for the encoder. A build without one
+  // sets HAS_UCI to 0, and its UCI jobs complete as UNSUPPORTED.
+  parameter HAS_UCI = 1;
   parameter integer HP_ROB_DEPTH = ROB_HP_DEPTH;
   parameter integer NP_ROB_DEPTH = ROB_NP_DEPTH;
 
   localparam integer WORDS_W = 12 * 32;
   localparam integer VISIBLE_W = 6;
   localparam integer RESULT_DATA_W = RESULT_W - Q_STATUS_LSB;
+  localparam integer ROB_HP_ENTRY_W = (HP_ROB_DEPTH > 1) ? $clog2(HP_ROB_DEPTH) : 1;
+  localparam integer ROB_NP_ENTRY_W = (NP_ROB_DEPTH > 1) ? $clog2(NP_ROB_DEPTH) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -149,22 +161,35 @@ module tmg_cmd (
   output wire abort_hp;
   output wire abort_np;
 
+  // Outcome cache errors and injection
+  output wire cache_ecc_valid;
+  output wire cache_ecc_uncorrectable;
+  output wire [OCC_W-1:0] cache_ecc_entry;
+  output wire [CACHE_CHECK_W-1:0] cache_ecc_syndrome;
+  output wire internal_err_pulse;
+  input wire cache_inject_arm;
+  input wire inject_double;
+  input wire [EI_BIT_W-1:0] inject_bit0;
+  input wire [EI_BIT_W-1:0] inject_bit1;
+  output wire cache_inject_taken_pulse;
+
   // ===========================================================================
   // Abort and drain
   // ===========================================================================
   // A ring drains once its reorder buffer is empty, which covers reads in
   // flight, descriptors in the checks, jobs at the scheduler and the record
-  // being written.
+  // being written. The high-priority ring also waits for scan reads.
   reg  [1:0] aborting_reg;
   reg  [1:0] drained_reg;
   wire [1:0] abort_pulse;
   wire [1:0] ring_aborting;
   wire [1:0] rob_empty;
   wire [1:0] drain_done;
+  wire       scan_busy;
 
   assign abort_pulse   = {np_abort_pulse, hp_abort_pulse};
   assign ring_aborting = aborting_reg | abort_pulse;
-  assign drain_done    = aborting_reg & rob_empty & ~abort_pulse;
+  assign drain_done    = aborting_reg & rob_empty & {1'b1, !scan_busy} & ~abort_pulse;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,6 +215,12 @@ module tmg_cmd (
   wire [     2*ROB_W-1:0] fetched_entry;
   wire [2*RING_IDX_W-1:0] fetched_index;
   wire [ 2*VISIBLE_W-1:0] fetched_visible;
+  wire                    hp_fetch_req_valid;
+  wire                    hp_fetch_req_ready;
+  wire [      ADDR_W-1:0] hp_fetch_req_addr;
+  wire [     BYTES_W-1:0] hp_fetch_req_bytes;
+  wire                    hp_fetch_rsp_valid;
+  wire                    hp_fetch_rsp_ready;
 
   tmg_cmd_fetch #(
       .ENTRIES(HP_ROB_DEPTH)
@@ -208,12 +239,12 @@ module tmg_cmd (
       .rob_reserve     (rob_reserve[0]),
       .rob_accept      (rob_accept[0]),
       .rob_accept_entry(rob_accept_entry[0+:ROB_W]),
-      .rd_req_valid    (desc_rd_req_valid[0]),
-      .rd_req_ready    (desc_rd_req_ready[0]),
-      .rd_req_addr     (desc_rd_req_addr[0+:ADDR_W]),
-      .rd_req_bytes    (desc_rd_req_bytes[0+:BYTES_W]),
-      .rd_rsp_valid    (desc_rd_rsp_valid[0]),
-      .rd_rsp_ready    (desc_rd_rsp_ready[0]),
+      .rd_req_valid    (hp_fetch_req_valid),
+      .rd_req_ready    (hp_fetch_req_ready),
+      .rd_req_addr     (hp_fetch_req_addr),
+      .rd_req_bytes    (hp_fetch_req_bytes),
+      .rd_rsp_valid    (hp_fetch_rsp_valid),
+      .rd_rsp_ready    (hp_fetch_rsp_ready),
       .rd_rsp_data     (desc_rd_rsp_data[0+:AXI_DATA_W]),
       .rd_rsp_last     (desc_rd_rsp_last[0]),
       .rd_rsp_err      (desc_rd_rsp_err[0+:2]),
@@ -259,6 +290,63 @@ module tmg_cmd (
       .desc_entry      (fetched_entry[ROB_W+:ROB_W]),
       .desc_index      (fetched_index[RING_IDX_W+:RING_IDX_W]),
       .desc_visible    (fetched_visible[VISIBLE_W+:VISIBLE_W])
+  );
+
+  // ===========================================================================
+  // Occasion scan
+  // ===========================================================================
+  // The scan shares the high-priority read client with the fetch and builds
+  // the group table. Abort and ring set-up end it.
+  localparam integer UNION_W = RNTI_MAX * RNTI_W;
+
+  wire                  occasion_cancel;
+  wire                  scan_start_valid;
+  wire [RING_IDX_W-1:0] scan_start_index;
+  wire [     OCC_W-1:0] scan_start_count;
+  wire                  scan_done_pulse;
+  wire [     OCC_W-1:0] lookup_position;
+  wire [           1:0] lookup_role;
+  wire [     OCC_W-1:0] lookup_leader;
+  wire [     OCC_W-1:0] lookup_group;
+  wire [   UNION_W-1:0] lookup_rntis;
+  wire [           2:0] lookup_rnti_count;
+
+  assign occasion_cancel = ring_aborting[0] || hp_setup_pulse;
+
+  tmg_cmd_scan #(
+      .FETCH_READS(HP_ROB_DEPTH)
+  ) u_scan (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .base             (hp_base),
+      .size             (hp_size),
+      .cancel           (occasion_cancel),
+      .start_valid      (scan_start_valid),
+      .start_index      (scan_start_index),
+      .start_count      (scan_start_count),
+      .done_pulse       (scan_done_pulse),
+      .busy             (scan_busy),
+      .lookup_position  (lookup_position),
+      .lookup_role      (lookup_role),
+      .lookup_leader    (lookup_leader),
+      .lookup_group     (lookup_group),
+      .lookup_rntis     (lookup_rntis),
+      .lookup_rnti_count(lookup_rnti_count),
+      .fetch_req_valid  (hp_fetch_req_valid),
+      .fetch_req_ready  (hp_fetch_req_ready),
+      .fetch_req_addr   (hp_fetch_req_addr),
+      .fetch_req_bytes  (hp_fetch_req_bytes),
+      .fetch_rsp_valid  (hp_fetch_rsp_valid),
+      .fetch_rsp_ready  (hp_fetch_rsp_ready),
+      .rd_req_valid     (desc_rd_req_valid[0]),
+      .rd_req_ready     (desc_rd_req_ready[0]),
+      .rd_req_addr      (desc_rd_req_addr[0+:ADDR_W]),
+      .rd_req_bytes     (desc_rd_req_bytes[0+:BYTES_W]),
+      .rd_rsp_valid     (desc_rd_rsp_valid[0]),
+      .rd_rsp_ready     (desc_rd_rsp_ready[0]),
+      .rd_rsp_data      (desc_rd_rsp_data[0+:AXI_DATA_W]),
+      .rd_rsp_last      (desc_rd_rsp_last[0]),
+      .rd_rsp_err       (desc_rd_rsp_err[0+:2])
   );
 
   // ===========================================================================
@@ -308,23 +396,33 @@ module tmg_cmd (
   // The abort decision is taken when a checked descriptor leaves the checks.
   // Only a job is aborted there; a rejected descriptor keeps its own status.
   // A job already offered to the scheduler stays offered, and its result is
-  // dropped in favour of ABORTED.
+  // dropped in favour of ABORTED. High-priority descriptors always enter
+  // their reorder buffer and are sent later by the admission, in ring order,
+  // so scan reads behind them on the read client always drain.
   reg                   job_valid_reg;
   reg  [     JOB_W-1:0] job_data_reg;
   wire                  dispatch_local;
   wire                  dispatch;
   wire [R_STATUS_W-1:0] dispatch_status;
+  wire                  job_free;
+  wire                  np_load;
+  wire                  admit_send_valid;
+  wire                  admit_send_ready;
+  wire [     JOB_W-1:0] admit_send_data;
 
   assign dispatch_local = !checked_job || ring_aborting[checked_ring];
-  assign checked_ready = dispatch_local || !job_valid_reg || job_ready;
+  assign job_free = !job_valid_reg || job_ready;
+  assign checked_ready = (checked_ring == RING_HP) || dispatch_local || job_free;
   assign dispatch = checked_valid && checked_ready;
   assign dispatch_status = (checked_job && ring_aborting[checked_ring]) ? ST_ABORTED :
       checked_status;
+  assign np_load = dispatch && (checked_ring == RING_NP) && !dispatch_local;
+  assign admit_send_ready = job_free && !np_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
-    end else if (dispatch && !dispatch_local) begin
+    end else if (np_load || (admit_send_valid && admit_send_ready)) begin
       job_valid_reg <= 1'b1;
     end else if (job_ready) begin
       job_valid_reg <= 1'b0;
@@ -332,8 +430,10 @@ module tmg_cmd (
   end
 
   always @(posedge clk) begin
-    if (dispatch && !dispatch_local) begin
+    if (np_load) begin
       job_data_reg <= checked_job_data;
+    end else if (admit_send_valid && admit_send_ready) begin
+      job_data_reg <= admit_send_data;
     end
   end
 
@@ -349,6 +449,18 @@ module tmg_cmd (
   wire [2*RESULT_DATA_W-1:0] head_result;
   wire [                1:0] retire;
   wire                       result_ring;
+  wire                       rob_hp_head_valid;
+  wire [ ROB_HP_ENTRY_W-1:0] rob_hp_head_index;
+  wire [     R_STATUS_W-1:0] rob_hp_head_status;
+  wire                       rob_hp_head_use_result;
+  wire [  RESULT_DATA_W-1:0] rob_hp_head_result;
+  wire [  RESULT_DATA_W-1:0] np_head_result;
+  wire                       release_valid;
+  wire [ ROB_HP_ENTRY_W-1:0] release_entry;
+  wire                       release_abort;
+  wire                       resend_valid;
+  wire [ ROB_HP_ENTRY_W-1:0] resend_entry;
+  wire [ ROB_NP_ENTRY_W-1:0] unused_np_head_index;
 
   assign result_ring = res_data[Q_RING_LSB];
 
@@ -369,15 +481,21 @@ module tmg_cmd (
       .dispatch_tag   (checked_tag),
       .dispatch_status(dispatch_status),
       .abort_pulse    (abort_pulse[0]),
+      .release_valid  (release_valid),
+      .release_entry  (release_entry),
+      .release_abort  (release_abort),
+      .resend_valid   (resend_valid),
+      .resend_entry   (resend_entry),
       .result_valid   (res_valid && result_ring == RING_HP),
       .result_entry   (res_data[Q_ROB_LSB+:ROB_W]),
       .result_data    (res_data[RESULT_W-1:Q_STATUS_LSB]),
-      .head_valid     (head_valid[0]),
+      .head_valid     (rob_hp_head_valid),
+      .head_index     (rob_hp_head_index),
       .head_seq       (head_seq[0+:SEQ_W]),
       .head_tag       (head_tag[0+:TAG_W]),
-      .head_status    (head_status[0+:R_STATUS_W]),
-      .head_use_result(head_use_result[0]),
-      .head_result    (head_result[0+:RESULT_DATA_W]),
+      .head_status    (rob_hp_head_status),
+      .head_use_result(rob_hp_head_use_result),
+      .head_result    (rob_hp_head_result),
       .retire         (retire[0])
   );
 
@@ -398,16 +516,186 @@ module tmg_cmd (
       .dispatch_tag   (checked_tag),
       .dispatch_status(dispatch_status),
       .abort_pulse    (abort_pulse[1]),
+      .release_valid  (1'b0),
+      .release_entry  ({ROB_NP_ENTRY_W{1'b0}}),
+      .release_abort  (1'b0),
+      .resend_valid   (1'b0),
+      .resend_entry   ({ROB_NP_ENTRY_W{1'b0}}),
       .result_valid   (res_valid && result_ring == RING_NP),
       .result_entry   (res_data[Q_ROB_LSB+:ROB_W]),
       .result_data    (res_data[RESULT_W-1:Q_STATUS_LSB]),
       .head_valid     (head_valid[1]),
+      .head_index     (unused_np_head_index),
       .head_seq       (head_seq[SEQ_W+:SEQ_W]),
       .head_tag       (head_tag[TAG_W+:TAG_W]),
       .head_status    (head_status[R_STATUS_W+:R_STATUS_W]),
       .head_use_result(head_use_result[1]),
-      .head_result    (head_result[RESULT_DATA_W+:RESULT_DATA_W]),
+      .head_result    (np_head_result),
       .retire         (retire[1])
+  );
+
+  // Group fields belong to the command processor, so a normal job's result
+  // carries none
+  localparam integer RS_FOLLOWER = Q_FOLLOWER_LSB - Q_STATUS_LSB;
+  localparam integer RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
+
+  assign head_result[RESULT_DATA_W+:RESULT_DATA_W] = np_head_result &
+      ~({{(RESULT_DATA_W - 1) {1'b0}}, 1'b1} << RS_FOLLOWER) &
+      ~({{(RESULT_DATA_W - RING_IDX_W) {1'b0}}, {RING_IDX_W{1'b1}}} << RS_LEADER);
+
+  // ===========================================================================
+  // Admission and follower completion
+  // ===========================================================================
+  wire                    cache_wr_valid;
+  wire                    cache_wr_ready;
+  wire [       OCC_W-1:0] cache_wr_entry;
+  wire                    cache_wr_outcome;
+  wire                    cache_wr_found;
+  wire [      RNTI_W-1:0] cache_wr_rnti;
+  wire [  R_ENGINE_W-1:0] cache_wr_engine;
+  wire [   BP_ITER_W-1:0] cache_wr_bp_iters;
+  wire [  BP_CLASS_W-1:0] cache_wr_bp_class;
+  wire                    cache_wr_retried;
+  wire [        PM_W-1:0] cache_wr_metric;
+  wire [       A_MAX-1:0] cache_wr_payload;
+  wire [             7:0] cache_wr_length;
+  wire                    cache_rd_valid;
+  wire                    cache_rd_ready;
+  wire [       OCC_W-1:0] cache_rd_entry;
+  wire [     UNION_W-1:0] cache_rd_rntis;
+  wire [             2:0] cache_rd_rnti_count;
+  wire [             7:0] cache_rd_length;
+  wire                    cache_rd_done_pulse;
+  wire                    cache_rd_complete;
+  wire                    cache_rd_found;
+  wire [      RNTI_W-1:0] cache_rd_rnti;
+  wire [R_RNTI_IDX_W-1:0] cache_rd_rnti_idx;
+  wire [  R_ENGINE_W-1:0] cache_rd_engine;
+  wire [   BP_ITER_W-1:0] cache_rd_bp_iters;
+  wire [  BP_CLASS_W-1:0] cache_rd_bp_class;
+  wire                    cache_rd_retried;
+  wire [        PM_W-1:0] cache_rd_metric;
+  wire [       A_MAX-1:0] cache_rd_payload;
+
+  tmg_cmd_admit #(
+      .DEPTH(HP_ROB_DEPTH)
+  ) u_admit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .size               (hp_size),
+      .aborting           (ring_aborting[0]),
+      .cancel             (occasion_cancel),
+      .dispatch           (dispatch && checked_ring == RING_HP),
+      .dispatch_entry     (checked_entry),
+      .dispatch_job       (!dispatch_local),
+      .dispatch_job_data  (checked_job_data),
+      .scan_start_valid   (scan_start_valid),
+      .scan_start_index   (scan_start_index),
+      .scan_start_count   (scan_start_count),
+      .scan_done_pulse    (scan_done_pulse),
+      .scan_busy          (scan_busy),
+      .lookup_position    (lookup_position),
+      .lookup_role        (lookup_role),
+      .lookup_leader      (lookup_leader),
+      .lookup_group       (lookup_group),
+      .lookup_rntis       (lookup_rntis),
+      .lookup_rnti_count  (lookup_rnti_count),
+      .send_valid         (admit_send_valid),
+      .send_ready         (admit_send_ready),
+      .send_data          (admit_send_data),
+      .release_valid      (release_valid),
+      .release_entry      (release_entry),
+      .release_abort      (release_abort),
+      .resend_valid       (resend_valid),
+      .resend_entry       (resend_entry),
+      .rob_head_valid     (rob_hp_head_valid),
+      .rob_head_entry     (rob_hp_head_index),
+      .rob_head_status    (rob_hp_head_status),
+      .rob_head_use_result(rob_hp_head_use_result),
+      .rob_head_result    (rob_hp_head_result),
+      .head_valid         (head_valid[0]),
+      .head_status        (head_status[0+:R_STATUS_W]),
+      .head_use_result    (head_use_result[0]),
+      .head_result        (head_result[0+:RESULT_DATA_W]),
+      .retire             (retire[0]),
+      .cache_wr_valid     (cache_wr_valid),
+      .cache_wr_ready     (cache_wr_ready),
+      .cache_wr_entry     (cache_wr_entry),
+      .cache_wr_outcome   (cache_wr_outcome),
+      .cache_wr_found     (cache_wr_found),
+      .cache_wr_rnti      (cache_wr_rnti),
+      .cache_wr_engine    (cache_wr_engine),
+      .cache_wr_bp_iters  (cache_wr_bp_iters),
+      .cache_wr_bp_class  (cache_wr_bp_class),
+      .cache_wr_retried   (cache_wr_retried),
+      .cache_wr_metric    (cache_wr_metric),
+      .cache_wr_payload   (cache_wr_payload),
+      .cache_wr_length    (cache_wr_length),
+      .cache_rd_valid     (cache_rd_valid),
+      .cache_rd_ready     (cache_rd_ready),
+      .cache_rd_entry     (cache_rd_entry),
+      .cache_rd_rntis     (cache_rd_rntis),
+      .cache_rd_rnti_count(cache_rd_rnti_count),
+      .cache_rd_length    (cache_rd_length),
+      .cache_rd_done_pulse(cache_rd_done_pulse),
+      .cache_rd_complete  (cache_rd_complete),
+      .cache_rd_found     (cache_rd_found),
+      .cache_rd_rnti      (cache_rd_rnti),
+      .cache_rd_rnti_idx  (cache_rd_rnti_idx),
+      .cache_rd_engine    (cache_rd_engine),
+      .cache_rd_bp_iters  (cache_rd_bp_iters),
+      .cache_rd_bp_class  (cache_rd_bp_class),
+      .cache_rd_retried   (cache_rd_retried),
+      .cache_rd_metric    (cache_rd_metric),
+      .cache_rd_payload   (cache_rd_payload)
+  );
+
+  // ===========================================================================
+  // Outcome cache
+  // ===========================================================================
+  tmg_cmd_cache u_cache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .wr_valid                (cache_wr_valid),
+      .wr_ready                (cache_wr_ready),
+      .wr_entry                (cache_wr_entry),
+      .wr_outcome              (cache_wr_outcome),
+      .wr_found                (cache_wr_found),
+      .wr_rnti                 (cache_wr_rnti),
+      .wr_engine               (cache_wr_engine),
+      .wr_bp_iters             (cache_wr_bp_iters),
+      .wr_bp_class             (cache_wr_bp_class),
+      .wr_retried              (cache_wr_retried),
+      .wr_metric               (cache_wr_metric),
+      .wr_payload              (cache_wr_payload),
+      .wr_length               (cache_wr_length),
+      .rd_valid                (cache_rd_valid),
+      .rd_ready                (cache_rd_ready),
+      .rd_entry                (cache_rd_entry),
+      .rd_rntis                (cache_rd_rntis),
+      .rd_rnti_count           (cache_rd_rnti_count),
+      .rd_length               (cache_rd_length),
+      .rd_done_pulse           (cache_rd_done_pulse),
+      .rd_complete             (cache_rd_complete),
+      .rd_found                (cache_rd_found),
+      .rd_rnti                 (cache_rd_rnti),
+      .rd_rnti_idx             (cache_rd_rnti_idx),
+      .rd_engine               (cache_rd_engine),
+      .rd_bp_iters             (cache_rd_bp_iters),
+      .rd_bp_class             (cache_rd_bp_class),
+      .rd_retried              (cache_rd_retried),
+      .rd_metric               (cache_rd_metric),
+      .rd_payload              (cache_rd_payload),
+      .cache_ecc_valid         (cache_ecc_valid),
+      .cache_ecc_uncorrectable (cache_ecc_uncorrectable),
+      .cache_ecc_entry         (cache_ecc_entry),
+      .cache_ecc_syndrome      (cache_ecc_syndrome),
+      .internal_err_pulse      (internal_err_pulse),
+      .cache_inject_arm        (cache_inject_arm),
+      .inject_double           (inject_double),
+      .inject_bit0             (inject_bit0),
+      .inject_bit1             (inject_bit1),
+      .cache_inject_taken_pulse(cache_inject_taken_pulse)
   );
 
   // ===========================================================================

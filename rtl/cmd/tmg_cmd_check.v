@@ -217,7 +217,9 @@ module tmg_cmd_check (
       (log2n < LOG2N_LOW || log2n > LOG2N_DECODE) : (log2n < LOG2N_LOW || log2n > LOG2N_ENCODE);
   assign flags[2] = is_dci ? (k < K_DCI_LOW || k > K_DCI_HIGH) :
                     is_pbch ? (k != K_PBCH) : (k < A_UCI_LOW || k > A_UCI_HIGH);
-  assign flags[3] = (e == {D_E_W{1'b0}}) || (e > E_HIGH);
+  // A UCI job with two code blocks carries up to 8,192 bits in each, so its
+  // E is bounded by the code-block rule instead.
+  assign flags[3] = (e == {D_E_W{1'b0}}) || (is_decode && (e > E_HIGH));
   assign flags[4] = is_decode && ({1'b0, k} > {1'b0, n_value});
   assign flags[5] = is_decode && ({3'b000, k} > e);
   assign flags[6] = is_uci && ((uci_need > {1'b0, n_value}) ||

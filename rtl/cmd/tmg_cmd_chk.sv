@@ -40,7 +40,9 @@ module tmg_cmd_chk #(
     input logic                 hp_drained,
     input logic                 np_drained,
     input logic                 abort_hp,
-    input logic                 abort_np
+    input logic                 abort_np,
+    input logic [          1:0] fetch_req_take,
+    input logic [          1:0] fetch_last_take
 );
 
   localparam int J_RING_LSB = 0;
@@ -65,9 +67,11 @@ module tmg_cmd_chk #(
         desc_rd_req_bytes[ring*BYTES_W+:BYTES_W]
     ));
 
+    // Scan reads of the high-priority ring take words 0 to 7 only
     a_desc_req_size :
     assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-        rst_n && desc_rd_req_valid[ring] |-> desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(64) &&
+        rst_n && desc_rd_req_valid[ring] |-> (desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(64) ||
+        (ring == 0 && desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(32))) &&
         desc_rd_req_addr[ring*ADDR_W+:6] == 6'd0);
 
     a_desc_rsp_hold :
@@ -214,12 +218,13 @@ module tmg_cmd_chk #(
         records_reg[record_ring] <= records_reg[record_ring] + 1'b1;
       end
       for (int ring = 0; ring < 2; ring++) begin
-        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]) begin
+        // Descriptor fetches only; scan reads of the high-priority ring
+        // are checked by the scan's own checker
+        if (fetch_last_take[ring]) begin
           accepted_reg[ring] <= accepted_reg[ring] + 1'b1;
         end
-        reads_open_reg[ring] <= reads_open_reg[ring] +
-            5'(desc_rd_req_valid[ring] && desc_rd_req_ready[ring]) -
-            5'(desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]);
+        reads_open_reg[ring] <= reads_open_reg[ring] + 5'(fetch_req_take[ring]) -
+            5'(fetch_last_take[ring]);
       end
     end
   end

@@ -18,10 +18,16 @@ module tmg_cmd_rob (
     dispatch_tag,
     dispatch_status,
     abort_pulse,
+    release_valid,
+    release_entry,
+    release_abort,
+    resend_valid,
+    resend_entry,
     result_valid,
     result_entry,
     result_data,
     head_valid,
+    head_index,
     head_seq,
     head_tag,
     head_status,
@@ -59,6 +65,14 @@ module tmg_cmd_rob (
   input wire [R_STATUS_W-1:0] dispatch_status;
   input wire abort_pulse;
 
+  // Entries that leave the waiting state without a result, and entries that
+  // wait again
+  input wire release_valid;
+  input wire [ENTRY_W-1:0] release_entry;
+  input wire release_abort;
+  input wire resend_valid;
+  input wire [ENTRY_W-1:0] resend_entry;
+
   // Job result
   input wire result_valid;
   input wire [ROB_W-1:0] result_entry;
@@ -66,6 +80,7 @@ module tmg_cmd_rob (
 
   // Oldest entry, for the completion writer
   output wire head_valid;
+  output wire [ENTRY_W-1:0] head_index;
   output wire [SEQ_W-1:0] head_seq;
   output wire [TAG_W-1:0] head_tag;
   output wire [R_STATUS_W-1:0] head_status;
@@ -148,6 +163,15 @@ module tmg_cmd_rob (
         end else if (abort_pulse && waiting_reg[entry]) begin
           aborted_reg[entry] <= 1'b1;
         end
+        if (release_valid && release_entry == entry[ENTRY_W-1:0]) begin
+          waiting_reg[entry] <= 1'b0;
+          if (release_abort) begin
+            aborted_reg[entry] <= 1'b1;
+          end
+        end
+        if (resend_valid && resend_entry == entry[ENTRY_W-1:0]) begin
+          waiting_reg[entry] <= 1'b1;
+        end
       end
     end
   end
@@ -203,6 +227,7 @@ module tmg_cmd_rob (
   assign busy = (accept_count_reg != retire_count_reg);
   assign accept_entry = {{(ROB_W - ENTRY_W) {1'b0}}, accept_count_reg[ENTRY_W-1:0]};
   assign head_valid = dispatched_reg[head_entry] && !waiting_reg[head_entry];
+  assign head_index = head_entry;
   assign head_seq = retire_count_reg;
   assign head_tag = meta_rdata[META_W-1:R_STATUS_W];
   assign head_status     = head_aborted ? ST_ABORTED :

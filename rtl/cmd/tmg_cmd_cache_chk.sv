@@ -1,0 +1,69 @@
+// ---------------------------------------------------------------------------
+// tmg_cmd_cache_chk.sv : outcome cache port and recheck checks
+// ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
+module tmg_cmd_cache_chk #(
+    parameter int DEPTH = 48
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wr_valid,
+    input logic       wr_ready,
+    input logic       rd_valid,
+    input logic       rd_ready,
+    input logic       rd_done_pulse,
+    input logic       ram_ce,
+    input logic       ram_we,
+    input logic [5:0] ram_addr,
+    input logic [1:0] write_state,
+    input logic [2:0] read_state,
+    input logic       recheck_valid,
+    input logic       recheck_ready,
+    input logic       recheck_done,
+    input logic       ecc_valid,
+    input logic       internal_err_pulse,
+    input logic       inject_arm,
+    input logic       inject_taken_pulse
+);
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ===========================================================================
+  // RAM port
+  // ===========================================================================
+  a_address_range :
+  assert property (ram_ce |-> ram_addr < 6'(DEPTH));
+
+  a_write_when_ready :
+  assert property (wr_valid |-> wr_ready);
+
+  a_read_when_idle :
+  assert property (rd_valid && rd_ready |-> write_state == 2'd0 && read_state == 3'd0 && !wr_valid);
+
+  a_read_one_cycle :
+  assert property (ram_ce && !ram_we |=> !(ram_ce && !ram_we));
+
+  // ===========================================================================
+  // Lookup
+  // ===========================================================================
+  a_done_from_lookup :
+  assert property (rd_done_pulse |-> $past(read_state != 3'd0));
+
+  a_recheck_hold :
+  assert property (recheck_valid && !recheck_ready |=> recheck_valid);
+
+  a_recheck_expected :
+  assert property (recheck_done |-> read_state == 3'd5);
+
+  a_internal_is_cache_event :
+  assert property (internal_err_pulse |-> ecc_valid);
+
+  a_taken_when_armed :
+  assert property (inject_taken_pulse |-> $past(inject_arm));
+
+endmodule
