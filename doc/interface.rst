@@ -401,7 +401,7 @@ No.   Status                    Failing condition
 2     ``ERR_N`` 0x11            decode ``LOG2N`` outside 5 to 9; UCI outside 5 to 10
 3     ``ERR_K`` 0x12            DCI K outside 36 to 164; PBCH K not 56; UCI A outside
                                 12 to 1706
-4     ``ERR_E`` 0x13            E = 0 or E > 8192
+4     ``ERR_E`` 0x13            E = 0; decode E > 8192
 5     ``ERR_K_N`` 0x14          decode K > N
 6     ``ERR_K_E`` 0x15          decode K > E
 7     ``ERR_UCI_CB`` 0x16       UCI code-block rule of section 4.4 fails

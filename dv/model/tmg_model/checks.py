@@ -62,7 +62,8 @@ def field_check(desc, ring, visible=None):
     if job == TYPE_UCI and not 12 <= desc.K <= 1706:
         return ST_ERR_K
 
-    if desc.E == 0 or desc.E > E_MAX:
+    # UCI: E_r of each code block is bounded by the code-block rule instead
+    if desc.E == 0 or (decode and desc.E > E_MAX):
         return ST_ERR_E
     if decode and desc.K > desc.N:
         return ST_ERR_K_N

@@ -207,8 +207,10 @@ class DescReader:
         dut.desc_rd_rsp_err.value = 0
         self.task = cocotb.start_soon(self._run())
 
-    def inject(self, address, code):
-        self.errors[address] = code
+    def inject(self, address, code, length=None):
+        """Error on reads of the address, or only on reads of that length
+        (64 for a fetch, 32 for a scan)."""
+        self.errors[(address, length)] = code
 
     def outstanding(self, client):
         return len(self.pending[client]) + (1 if self.beats[client] else 0)
@@ -256,7 +258,7 @@ class DescReader:
                     address, length = requests[client]
                     self.requests[client].append((address, length, self.cycle))
                     due = self.cycle + self.rng.randint(*self.latency)
-                    code = self.errors.get(address, 0)
+                    code = self.errors.get((address, length), self.errors.get((address, None), 0))
                     self.pending[client].append((due, self._beats(address, length, code)))
                 if taken_rsp[client]:
                     self.beats[client].pop(0)

@@ -38,15 +38,28 @@ REGISTERS = {
     "BP_STABLE": (0x084, "RW", 2, 0x0000003F),
     "BP_OSC": (0x088, "RW", 2, 0x0000003F),
     "BP_NOPROG": (0x08C, "RW", 4, 0x0000003F),
-    "WDOG_BP": (0x090, "RW", 0x01000, 0x000FFFFF),
+    "WDOG_BP": (0x090, "RW", 0x02000, 0x000FFFFF),
     "WDOG_SCL": (0x094, "RW", 0x02000, 0x000FFFFF),
-    "WDOG_UCI": (0x098, "RW", 0x04000, 0x000FFFFF),
-    "ECC_CORR": (0x0A0, "RO", 0, 0),
-    "ECC_UNCORR": (0x0A4, "RO", 0, 0),
+    "WDOG_UCI": (0x098, "RW", 0x10000, 0x000FFFFF),
+    "ECC_CORR": (0x0A0, "WC", 0, 0),
+    "ECC_UNCORR": (0x0A4, "WC", 0, 0),
     "ECC_FIRST": (0x0A8, "RO", 0, 0),
-    "ECC_INJECT": (0x0AC, "RW", 0, 0xFFFFFFFF),
-    "INTERNAL_ERR": (0x0B0, "RO", 0, 0),
+    "ECC_INJECT": (0x0AC, "RW", 0, 0x00FFFF37),
+    "INTERNAL_ERR": (0x0B0, "WC", 0, 0),
+    "WDOG_EXP": (0x0B4, "WC", 0, 0),
 }
+
+# WC registers and the clear pulse that a write to them sends to the error
+# unit; ECC_FIRST sends its pulse on a write with bit 31 set
+CLEAR_PULSES = {
+    "ECC_CORR": "clear_corr_pulse",
+    "ECC_UNCORR": "clear_uncorr_pulse",
+    "INTERNAL_ERR": "clear_internal_pulse",
+    "WDOG_EXP": "clear_wdog_pulse",
+    "ECC_FIRST": "clear_first_pulse",
+}
+ECC_FIRST_VALID = 1 << 31
+ECC_INJECT_ARM = 1 << 0
 
 
 def addr(name):
@@ -165,7 +178,7 @@ def expected_check(desc, ring, visible, has_uci=False):
     if (dci and not 36 <= desc.k <= 164) or (kind == PBCH and desc.k != 56) or (
             uci and not 12 <= desc.k <= 1706):
         return ERR_K
-    if desc.e == 0 or desc.e > 8192:
+    if desc.e == 0 or (decode and desc.e > 8192):
         return ERR_E
     if decode and desc.k > n:
         return ERR_K_N
@@ -240,3 +253,90 @@ def bus_fields(defs_path):
         if match:
             fields[match.group(1)] = int(match.group(2))
     return fields
+
+
+# ---------------------------------------------------------------------------
+# Blind-search occasions (section 5.3)
+# ---------------------------------------------------------------------------
+ROLE_NONE = "none"
+ROLE_LEADER = "leader"
+ROLE_FOLLOWER = "follower"
+
+KEY_FIELDS = ("in_addr", "cce", "agg", "log2n", "k", "e", "list", "bp_en", "bp_iter", "bp_scale",
+              "term")
+
+# A scan cannot know how many descriptors were visible at a later fetch
+SCAN_VISIBLE = 64
+
+
+def distinct(values):
+    result = []
+    for value in values:
+        if value not in result:
+            result.append(value)
+    return result
+
+
+def own_rntis(desc):
+    return list(desc.rnti[:desc.rnti_cnt])
+
+
+def plan_occasions(posted, fetch_errors=(), scan_errors=(), no_start=()):
+    """Role of every high-priority descriptor, by sequence number.
+
+    posted holds (descriptor, ring index, visible count) in ring order.
+    fetch_errors and scan_errors are the sequence numbers whose fetch or scan
+    read fails. No occasion starts at a sequence number in no_start (a scan
+    ended by an abort). A leader's entry holds its group, whose union is final once the
+    whole occasion has been planned."""
+    plan = {}
+    seq = 0
+    while seq < len(posted):
+        desc, _, visible = posted[seq]
+        starts = (seq not in fetch_errors and desc.type == DCI and desc.occ_start
+                  and expected_check(desc, HP, visible) is None and seq not in no_start)
+        if not starts:
+            plan[seq] = dict(role=ROLE_NONE)
+            seq += 1
+            continue
+        groups = []
+        for member in range(seq, min(seq + desc.occ_cnt, len(posted))):
+            candidate = posted[member][0]
+            eligible = (member not in scan_errors and not candidate.link
+                        and expected_check(candidate, HP, SCAN_VISIBLE) is None)
+            if not eligible:
+                plan[member] = dict(role=ROLE_NONE)
+                continue
+            key = tuple(getattr(candidate, name) for name in KEY_FIELDS)
+            own = distinct(own_rntis(candidate))
+            group = next((g for g in groups if g["key"] == key and g["open"]), None)
+            if group is not None:
+                union = distinct(group["union"] + own)
+                if len(union) <= 4:
+                    group["union"] = union
+                    plan[member] = dict(role=ROLE_FOLLOWER, leader=group["leader"])
+                    continue
+                group["open"] = False
+            group = dict(key=key, union=own, open=True, leader=member)
+            groups.append(group)
+            plan[member] = dict(role=ROLE_LEADER, leader=member, group=group)
+        seq += desc.occ_cnt
+    return plan
+
+
+def filter_outcome(result, own):
+    """A record reports a match only for an RNTI of its own list, at the
+    lowest index where it appears."""
+    record = {name.lower(): value for name, value in result.items()}
+    record["follower"] = 0
+    record["leader"] = 0
+    if record["status"] == OK and record["found"]:
+        if record["rnti"] in own:
+            record["rnti_idx"] = own.index(record["rnti"])
+        else:
+            record.update(status=NOT_FOUND, found=0, rnti=0, rnti_idx=0, payload=0)
+    return record
+
+
+def has_decode_outcome(result):
+    return result is not None and result["STATUS"] in (OK, NOT_FOUND)

@@ -16,7 +16,8 @@ from front_spec import (
     ERR_DESC_DECERR, ERR_DESC_SLVERR, HP, IRQ_FATAL, IRQ_HP_DRAINED, IRQ_NP_DRAINED, IRQ_RECORD,
     NP, PBCH, RING_REGS, STATUS_CQ_FULL, STATUS_FATAL, STATUS_HALTED, STATUS_HP_ABORTING,
     STATUS_HP_BUSY, STATUS_HP_DRAINED, STATUS_NP_DRAINED, UCI, UNSUPPORTED,
-    Descriptor, addr, expected_check, parse_record,
+    ROLE_FOLLOWER, ROLE_LEADER, ROLE_NONE, Descriptor, addr, expected_check, filter_outcome,
+    has_decode_outcome, own_rntis, parse_record, plan_occasions,
 )
 
 SEED = 23
@@ -130,7 +131,9 @@ class Source:
 
 
 def expected_job(desc, ring, index, seq):
-    """Job bus fields of an accepted descriptor, from the descriptor itself."""
+    """Job bus fields of an accepted descriptor, from the descriptor itself.
+    A high-priority job carries no output address, because a DCI candidate
+    has none."""
     return dict(
         RING=ring, ROB=seq % ROB_DEPTH[ring], TYPE=desc.type, LOG2N=desc.log2n, K=desc.k, E=desc.e,
         LIST=desc.list, BP_EN=desc.bp_en, BP_ITER=desc.bp_iter, BP_SCALE=desc.bp_scale,
@@ -138,7 +141,7 @@ def expected_job(desc, ring, index, seq):
         RNTI=sum(value << (16 * slot) for slot, value in enumerate(desc.rnti)),
         OCC_START=desc.occ_start if ring == HP else 0, OCC_CNT=desc.occ_cnt, LINK=desc.link,
         CCE=desc.cce, AGG=desc.agg, IN_ADDR=desc.in_addr, LINK_ADDR=desc.link_addr,
-        OUT_ADDR=desc.out_addr, INDEX=index,
+        OUT_ADDR=desc.out_addr if ring == NP else 0, INDEX=index,
     )
 
 
@@ -239,11 +242,21 @@ ZERO_FIELDS = ("found", "follower", "rnti", "rnti_idx", "engine", "bp_iters", "b
                "retried", "metric", "leader", "payload", "reserved")
 
 
-def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched=None):
+def hp_plan(firmware, descriptor_errors=(), scan_errors=(), no_start=()):
+    fetch_errors = {seq for ring, seq in descriptor_errors if ring == HP}
+    return plan_occasions(firmware.posted[HP], fetch_errors, scan_errors, no_start)
+
+
+def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched=None,
+                  scan_errors=(), no_start=(), fallback=()):
     """Compares every record with the descriptor of its ring and sequence
-    number. Returns the number of records of each status."""
+    number, and with the occasion plan of section 5.3. Returns the number of
+    records of each status."""
     seen = {HP: 0, NP: 0}
     statuses = {}
+    plan = hp_plan(firmware, descriptor_errors, scan_errors, no_start)
+    outcomes = {}
+    firmware.followers = []
     jobs = {(job["RING"], job["INDEX"], job["IN_ADDR"]): job for job in scheduler.jobs}
     for record in firmware.records:
         ring = record["ring"]
@@ -253,6 +266,7 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
         desc, index, visible = firmware.posted[ring][seq]
         statuses[record["status"]] = statuses.get(record["status"], 0) + 1
         context = f"ring {ring} seq {seq} index {index}"
+        role = plan[seq]["role"] if ring == HP else ROLE_NONE
         assert record["reserved"] == 0, f"{context}: reserved bits set"
         if (ring, seq) in aborted:
             assert record["status"] == ABORTED, f"{context}: status {record['status']:#x}, aborted"
@@ -278,15 +292,40 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
             assert (ring, index, desc.in_addr) not in jobs, f"{context}: rejected job was sent"
             continue
         job = jobs.get((ring, index, desc.in_addr))
+        own = own_rntis(desc)
+        if role == ROLE_FOLLOWER:
+            leader = plan[seq]["leader"]
+            outcome = outcomes.get(leader)
+            if has_decode_outcome(outcome) and seq not in fallback:
+                # The follower copies its leader's outcome and is never sent
+                assert job is None, f"{context}: follower was sent to the scheduler"
+                want = filter_outcome(outcome, own)
+                want.update(follower=1, leader=firmware.posted[HP][leader][1])
+                firmware.followers.append(seq)
+                for name, value in want.items():
+                    assert record[name] == value, (
+                        f"{context}: follower {name} {record[name]:#x}, expected {value:#x}")
+                continue
         assert job is not None, f"{context}: accepted job never reached the scheduler"
         want = expected_job(desc, ring, index, seq)
+        if role == ROLE_LEADER:
+            union = plan[seq]["group"]["union"]
+            want.update(RNTI=sum(value << (16 * slot) for slot, value in enumerate(union)),
+                        RNTI_CNT=len(union))
         for name, value in want.items():
             assert job[name] == value, f"{context}: job field {name} {job[name]:#x}, {value:#x}"
         result = job_result(want)
+        if role == ROLE_LEADER:
+            outcomes[seq] = result
+        expected = filter_outcome(result, own) if ring == HP else filter_outcome(result, [])
+        if ring == NP:
+            expected.update(rnti_idx=result["RNTI_IDX"], rnti=result["RNTI"],
+                            status=result["STATUS"], found=result["FOUND"],
+                            payload=result["PAYLOAD"])
         for name in ("status", "found", "follower", "rnti", "rnti_idx", "engine", "bp_iters",
                      "bp_class", "retried", "metric", "leader", "payload"):
-            assert record[name] == result[name.upper()], (
-                f"{context}: {name} {record[name]:#x}, expected {result[name.upper()]:#x}")
+            assert record[name] == expected[name], (
+                f"{context}: {name} {record[name]:#x}, expected {expected[name]:#x}")
     if fetched is not None:
         assert seen == fetched, f"records per ring {seen}, descriptors fetched {fetched}"
     return statuses
@@ -337,6 +376,8 @@ def check_record_writes(writer, cq_base, cq_size):
 
 async def start_env(dut, budget, seed, sizes=(16, 8, 32), scheduler_delay=(1, 40)):
     dut.rst_n.value = 0
+    for name in ("cache_inject_arm", "inject_double", "inject_bit0", "inject_bit1"):
+        getattr(dut, name).value = 0
     await start_clock(dut)
     rng = random.Random(seed)
     watchdog = Watchdog(dut, budget)

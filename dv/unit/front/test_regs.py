@@ -10,7 +10,8 @@ from cocotbext.apb import ApbHost, Apb4Bus
 
 from front_env import Apb, Watchdog, cycles, read, reset, start_clock
 from front_spec import (
-    CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ID_VALUE, REGISTERS, RING_REGS, addr,
+    CLEAR_PULSES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ECC_FIRST_VALID,
+    ECC_INJECT_ARM, ID_VALUE, REGISTERS, RING_REGS, addr,
 )
 
 SEED = 11
@@ -19,7 +20,8 @@ SEED = 11
 STATE_INPUTS = ("hp_busy", "np_busy", "hp_drained", "np_drained", "halted", "fatal", "cq_full",
                 "hp_aborting", "np_aborting")
 COUNT_INPUTS = {"ECC_CORR": "ecc_corr_count", "ECC_UNCORR": "ecc_uncorr_count",
-                "ECC_FIRST": "ecc_first", "INTERNAL_ERR": "internal_err_count"}
+                "ECC_FIRST": "ecc_first", "INTERNAL_ERR": "internal_err_count",
+                "WDOG_EXP": "wdog_count"}
 INDEX_INPUTS = {"HP_CI": "hp_ci", "NP_CI": "np_ci", "CQ_PI": "cq_pi"}
 MAPPED = {value[0] for value in REGISTERS.values()}
 
@@ -30,6 +32,7 @@ def quiet_inputs(dut):
     for name in list(COUNT_INPUTS.values()) + list(INDEX_INPUTS.values()):
         getattr(dut, name).value = 0
     dut.event_pulse.value = 0
+    dut.inject_clear_pulse.value = 0
 
 
 async def start(dut, budget):
@@ -226,7 +229,7 @@ async def test_pslverr(dut):
 
     # Unmapped addresses read 0, unaligned addresses fail
     unmapped = [a for a in range(0, 0x1000, 4) if a not in MAPPED]
-    for address in rng.sample(unmapped, 40) + [0xFFC, 0x014, 0x034, 0x0B4]:
+    for address in rng.sample(unmapped, 40) + [0xFFC, 0x014, 0x034, 0x0B8]:
         assert await apb.read(address, error=True) == 0
         await apb.write(address, 0xFFFFFFFF, error=True)
     for address in (0x001, 0x002, 0x003, 0x005, 0x02E, 0x0AF):
@@ -413,4 +416,158 @@ async def test_ring_control(dut):
     await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN | CTRL_NP_ABORT)
     assert await apb.read(addr("CTRL")) == CTRL_HP_EN
     assert pulses["np_abort_pulse"] == 1
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Error unit registers
+# ---------------------------------------------------------------------------
+async def write_with_pulse(dut, address, data, strb, pulse=None):
+    """One APB write with `pulse` driven high in its access phase."""
+    await RisingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = address
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = strb
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    if pulse is not None:
+        getattr(dut, pulse).value = 1
+    await FallingEdge(dut.clk)
+    assert read(dut.s_apb_pready) == 1 and read(dut.s_apb_pslverr) == 0
+    await RisingEdge(dut.clk)
+    if pulse is not None:
+        getattr(dut, pulse).value = 0
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pstrb.value = 0
+
+
+@cocotb.test()
+async def test_clear_pulses(dut):
+    """A write with any strobe to a WC register sends its own clear pulse
+    once; a write without strobes, a read, a refused access and a write to
+    another register send none. ECC_FIRST clears only on a 1 in bit 31."""
+    apb, watchdog = await start(dut, 20000)
+    rng = random.Random(SEED + 4)
+    pulses = {name: [] for name in CLEAR_PULSES.values()}
+    access = []
+    cycle = [0]
+
+    async def monitor():
+        while True:
+            await FallingEdge(dut.clk)
+            cycle[0] += 1
+            if read(dut.s_apb_psel) and read(dut.s_apb_penable):
+                access.append(cycle[0])
+            for name in pulses:
+                if read(getattr(dut, name)):
+                    pulses[name].append(cycle[0])
+
+    cocotb.start_soon(monitor())
+
+    def take():
+        seen = {name: list(cycles) for name, cycles in pulses.items() if cycles}
+        for cycles in pulses.values():
+            cycles.clear()
+        return seen
+
+    offsets = set()
+    for _ in range(6):
+        for name, pulse in CLEAR_PULSES.items():
+            data = rng.getrandbits(32)
+            strb = rng.randrange(1, 16)
+            if name == "ECC_FIRST":
+                data |= ECC_FIRST_VALID
+                strb |= 0x8
+            access.clear()
+            await apb.write(addr(name), data, strb)
+            await cycles(dut, 2)
+            seen = take()
+            assert list(seen) == [pulse] and len(seen[pulse]) == 1, (
+                f"write {data:#010x} strobes {strb:04b} to {name}: pulses {seen}")
+            offsets.add(seen[pulse][0] - access[-1])
+
+    quiet = [(addr(name), rng.getrandbits(32), 0) for name in CLEAR_PULSES]
+    quiet += [(addr("ECC_FIRST"), 0x7FFFFFFF, 0xF), (addr("ECC_FIRST"), 0xFFFFFFFF, 0x7),
+              (addr("ECC_INJECT"), 0xFFFFFFFF, 0xF), (addr("IRQ_STATUS"), 0xFF, 0xF),
+              (addr("WDOG_SCL"), 0x100, 0xF)]
+    for address, data, strb in quiet:
+        await apb.write(address, data, strb)
+        await cycles(dut, 2)
+        assert not take(), (
+            f"write {data:#010x} strobes {strb:04b} to {address:#05x} cleared a count")
+    for name in CLEAR_PULSES:
+        await apb.read(addr(name))
+        for offset in (1, 2, 3):
+            await apb.write(addr(name) + offset, 0xFFFFFFFF, error=True)
+        await cycles(dut, 2)
+        assert not take(), f"a read or a refused write of {name} cleared it"
+    assert offsets == {0}, f"clear pulses {sorted(offsets)} cycles after the access phase"
+    await apb.write(addr("ECC_INJECT"), 0)
+    watchdog.check()
+
+
+async def check_inject(dut, apb, expected, what):
+    got = await apb.read(addr("ECC_INJECT"))
+    assert got == expected, f"{what}: ECC_INJECT reads {got:#010x}, expected {expected:#010x}"
+    assert read(dut.ecc_inject) == expected, f"{what}: ecc_inject port {read(dut.ecc_inject):#x}"
+
+
+async def pulse_alone(dut):
+    await RisingEdge(dut.clk)
+    dut.inject_clear_pulse.value = 1
+    await RisingEdge(dut.clk)
+    dut.inject_clear_pulse.value = 0
+
+
+@cocotb.test()
+async def test_inject_arm_clear(dut):
+    """inject_clear_pulse clears ECC_INJECT.ARM alone and keeps the other
+    fields, also in the access phase of a write that does not strobe byte 0
+    or that goes to another register."""
+    apb, watchdog = await start(dut, 10000)
+    writable = REGISTERS["ECC_INJECT"][3]
+    address = addr("ECC_INJECT")
+
+    await apb.write(address, 0xFFFFFFFF)
+    await check_inject(dut, apb, writable, "all ones written")
+    await pulse_alone(dut)
+    await check_inject(dut, apb, writable & ~ECC_INJECT_ARM, "pulse alone")
+    await pulse_alone(dut)
+    await check_inject(dut, apb, writable & ~ECC_INJECT_ARM, "pulse with ARM already 0")
+
+    cases = (
+        (0x00FF_FF37, 0x0012_3437, 0x2, 0x00FF_3436, "write of byte 1 only"),
+        (0x00FF_FF37, 0x0056_7837, 0xE, 0x0056_7836, "write of bytes 1 to 3"),
+        (0x0056_7837, 0x0000_0001, 0x0, 0x0056_7836, "write without strobes"),
+    )
+    for before, data, strb, expected, what in cases:
+        await apb.write(address, before)
+        await write_with_pulse(dut, address, data, strb, "inject_clear_pulse")
+        await check_inject(dut, apb, expected, what)
+
+    await apb.write(address, 0x0001_0211)
+    await write_with_pulse(dut, addr("WDOG_SCL"), 0x300, 0xF, "inject_clear_pulse")
+    await check_inject(dut, apb, 0x0001_0210, "pulse during a write to another register")
+    await apb.write(address, 0)
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_inject_write_wins(dut):
+    """A write that strobes byte 0 of ECC_INJECT in the cycle of
+    inject_clear_pulse sets ARM as written."""
+    apb, watchdog = await start(dut, 10000)
+    address = addr("ECC_INJECT")
+    for data, expected, what in ((0x00AB_CD35, 0x00AB_CD35, "ARM written 1"),
+                                 (0x00AB_CD34, 0x00AB_CD34, "ARM written 0"),
+                                 (0x0000_0001, 0x00FF_FF01, "ARM written 1, byte 0 only")):
+        await apb.write(address, 0x00FF_FF37)
+        strb = 0x1 if "byte 0 only" in what else 0xF
+        await write_with_pulse(dut, address, data, strb, "inject_clear_pulse")
+        await check_inject(dut, apb, expected, what)
+    await apb.write(address, 0)
     watchdog.check()

@@ -1,0 +1,494 @@
+# ---------------------------------------------------------------------------
+# test_cmd_occ.py : occasion scan, decode groups and outcome cache tests
+# ---------------------------------------------------------------------------
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from front_env import AXI_SLVERR, cycles, job_result, read
+from front_spec import (
+    ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC_VISIBLE, ERR_TERM,
+    HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, STATUS_HP_DRAINED, addr, expected_check,
+)
+from test_cmd import Firmware, Source, check_record_writes, check_records, hp_plan, start_env
+
+SEED = 71
+CQ_BASE = 0x12_7800_0020
+POOL = (0x1111, 0x2222, 0x3333, 0x4444, 0x5555, 0x6666, 0x7777)
+
+
+# ---------------------------------------------------------------------------
+# Occasions
+# ---------------------------------------------------------------------------
+def member(source, template, rntis, **changes):
+    """A candidate with the group key of template and its own RNTIs."""
+    desc = source.dci(link=0, rnti_cnt=len(rntis), rnti=tuple(rntis) + (0,) * (4 - len(rntis)))
+    for name in KEY_FIELDS:
+        setattr(desc, name, getattr(template, name))
+    for name, value in changes.items():
+        setattr(desc, name, value)
+    return desc
+
+
+def random_occasion(source, rng, count):
+    """Candidates of a few keys with overlapping RNTIs, and some that must
+    not be grouped: linked, rejected, and equal CCE and size in another
+    buffer (two search spaces)."""
+    templates = [source.dci(link=0) for _ in range(rng.randint(1, 4))]
+    candidates = []
+    for _ in range(count):
+        template = rng.choice(templates)
+        rntis = [rng.choice(POOL) for _ in range(rng.randint(1, 4))]
+        choice = rng.random()
+        if choice < 0.08:
+            desc = member(source, template, rntis, link=1)
+        elif choice < 0.14:
+            desc = member(source, template, rntis, term=3)
+        elif choice < 0.22:
+            desc = member(source, template, rntis, in_addr=template.in_addr + 0x100)
+        else:
+            desc = member(source, template, rntis)
+        candidates.append(desc)
+    candidates[0] = member(source, templates[0], [rng.choice(POOL)])
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = count
+    return candidates
+
+
+def roles(firmware, **errors):
+    plan = hp_plan(firmware, **errors)
+    return [plan[seq]["role"] for seq in sorted(plan)]
+
+
+class EccMonitor:
+    """Counts cache error events and recheck mismatches."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.events = []
+        self.internal = 0
+        self.taken = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not read(dut.rst_n):
+                continue
+            if read(dut.cache_ecc_valid):
+                self.events.append((read(dut.cache_ecc_uncorrectable), read(dut.cache_ecc_entry),
+                                    read(dut.cache_ecc_syndrome)))
+            self.internal += read(dut.internal_err_pulse)
+            self.taken += read(dut.cache_inject_taken_pulse)
+
+
+async def scan_times(dut, times):
+    """Cycles from each scan's start to its done pulse, with its size."""
+    scan = dut.u_cmd.u_scan
+    started = None
+    cycle = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycle += 1
+        if read(dut.rst_n) and read(scan.start):
+            started = (cycle, read(scan.start_count))
+        if read(dut.rst_n) and read(scan.done_pulse) and started:
+            times.append((started[1], cycle - started[0]))
+            started = None
+
+
+async def finish(dut, firmware, total):
+    await firmware.wait_records(total)
+    await cycles(dut, 50)
+    assert len(firmware.records) == total, f"{len(firmware.records)} records, {total} expected"
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_grouping(dut):
+    """Random occasions of 2 to 48 candidates, back to back and with normal
+    jobs between them: groups by the whole key, a fifth RNTI starting a new
+    group, linked, rejected and other-buffer candidates left alone, leaders
+    sent with the union and followers completed from the cache with their
+    own RNTI filter."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 400000, SEED, sizes=(64, 8, 32), scheduler_delay=(1, 60))
+    source = Source(rng)
+    times = []
+    cocotb.start_soon(scan_times(dut, times))
+    await firmware.setup()
+    total = 0
+    for occasion in range(14):
+        count = rng.choice((2, 3, 6, 12, 20, 48)) if occasion else 48
+        await firmware.post(HP, random_occasion(source, rng, count))
+        total += count
+        if rng.random() < 0.5:
+            await firmware.post(NP, [source.pbch() for _ in range(rng.randint(1, 3))])
+            total = len(firmware.posted[HP]) + len(firmware.posted[NP])
+        if rng.random() < 0.5:
+            await firmware.drained_fetch(HP)
+    total = len(firmware.posted[HP]) + len(firmware.posted[NP])
+    await finish(dut, firmware, total)
+    check_records(firmware, scheduler)
+    plan = roles(firmware)
+    followers = plan.count(ROLE_FOLLOWER)
+    assert followers >= 40, f"only {followers} followers planned"
+    assert len(firmware.followers) >= followers // 3, "few followers copied an outcome"
+    scans = [length for _, length, _ in reader.requests[0] if length == 32]
+    sizes = sum(desc.occ_cnt for desc, _, visible in firmware.posted[HP]
+                if desc.occ_start and expected_check(desc, HP, visible) is None)
+    assert len(scans) == sizes, f"{len(scans)} scan reads for occasions of {sizes} candidates"
+    records, error = check_record_writes(writer, CQ_BASE, firmware.size["CQ"])
+    assert (records, error) == (total, None)
+    dut._log.info(f"{total} records, {followers} followers, {len(firmware.followers)} copied")
+    full = [cycles_taken for size, cycles_taken in times if size == 48]
+    assert full, "no scan of 48 candidates was timed"
+    dut._log.info(f"scan of 48 candidates: {max(full)} cycles at most, scans {times}")
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_fifth_rnti_splits(dut):
+    """Candidates of one key whose RNTIs pass four distinct values start a
+    new group, and later ones join the newest group; a leader's job carries
+    the union in order of first appearance."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 60000, SEED + 1)
+    source = Source(rng)
+    await firmware.setup()
+    template = source.dci(link=0)
+    lists = ([0x1111, 0x2222], [0x2222, 0x3333], [0x4444, 0x1111], [0x5555],
+             [0x1111, 0x1111], [0x6666, 0x7777, 0x2222], [0x6666])
+    candidates = [member(source, template, rntis) for rntis in lists]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, len(candidates))
+    assert roles(firmware) == [ROLE_LEADER, "follower", "follower", ROLE_LEADER, "follower",
+                               ROLE_LEADER, "follower"]
+    check_records(firmware, scheduler)
+    unions = {job["INDEX"]: (job["RNTI_CNT"], job["RNTI"]) for job in scheduler.jobs}
+    assert unions[0] == (4, 0x4444_3333_2222_1111), f"first union {unions[0]}"
+    assert unions[3] == (2, 0x1111_5555), f"second union {unions[3]}"
+    assert unions[5] == (3, 0x2222_7777_6666), f"third union {unions[5]}"
+    assert sorted(unions) == [0, 3, 5], "followers were sent"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_start_not_grouped(dut):
+    """An occasion start that fails a check, whose read fails, or that
+    counts descriptors not yet visible leaves its occasion ungrouped; every
+    descriptor completes and no scan read is issued."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 2, sizes=(32, 8, 32))
+    source = Source(rng)
+    await firmware.setup()
+    errors = {}
+    for case in ("check", "read", "visible"):
+        template = source.dci(link=0)
+        candidates = [member(source, template, [POOL[n % 3]]) for n in range(5)]
+        candidates[0].occ_start = 1
+        candidates[0].occ_cnt = 5
+        if case == "check":
+            candidates[0].term = 3
+        if case == "read":
+            reader.inject(firmware.base[HP] + 64 * firmware.pi[HP], AXI_SLVERR)
+            errors[(HP, len(firmware.posted[HP]))] = ERR_DESC_SLVERR
+        if case == "visible":
+            candidates[0].occ_cnt = 9
+        await firmware.post(HP, candidates)
+        await firmware.drained_fetch(HP)
+    total = 15
+    await finish(dut, firmware, total)
+    statuses = check_records(firmware, scheduler, descriptor_errors=errors)
+    assert statuses.get(ERR_TERM) == 1 and statuses.get(ERR_DESC_SLVERR) == 1
+    assert statuses.get(ERR_OCC_VISIBLE) == 1
+    assert not [r for r in reader.requests[0] if r[1] == 32], "a scan read was issued"
+    assert len(scheduler.jobs) == 12 and not firmware.followers
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_leader_fetch_error(dut):
+    """A leader whose second read fails completes with the read error and
+    its follower is decoded alone with its own RNTIs; a candidate whose scan
+    read fails is left ungrouped."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 60000, SEED + 3)
+    source = Source(rng)
+    await firmware.setup()
+    first = source.dci(link=0)
+    template = source.dci(link=0)
+    candidates = [member(source, first, [0x1111]), member(source, template, [0x2222]),
+                  member(source, template, [0x3333]), member(source, template, [0x2222]),
+                  member(source, first, [0x4444])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = 5
+    base = firmware.base[HP] + 64 * firmware.pi[HP]
+    reader.inject(base + 64, AXI_SLVERR, length=64)
+    reader.inject(base + 256, AXI_SLVERR, length=32)
+    errors = {(HP, 1): ERR_DESC_SLVERR}
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, 5)
+    assert roles(firmware, scan_errors={4}) == [ROLE_LEADER, ROLE_LEADER, "follower", "follower",
+                                                 "none"]
+    check_records(firmware, scheduler, descriptor_errors=errors, scan_errors={4})
+    sent = sorted(job["INDEX"] for job in scheduler.jobs)
+    assert sent == [0, 2, 3, 4], f"jobs sent for {sent}"
+    assert not firmware.followers
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_occasions_back_to_back(dut):
+    """Occasion B is scanned while occasion A's leaders wait for their
+    results, and A's results arrive late and out of order; every member of
+    A keeps the role and union it took at admission."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 200000, SEED + 4, sizes=(64, 8, 64))
+    source = Source(rng)
+    await firmware.setup()
+    scheduler.hold = True
+    first = random_occasion(source, rng, 12)
+    second = random_occasion(source, rng, 12)
+    # B repeats A's keys and buffers, with other RNTIs
+    for desc_b, desc_a in zip(second[1:], first[1:]):
+        for name in KEY_FIELDS:
+            setattr(desc_b, name, getattr(desc_a, name))
+    await firmware.post(HP, first)
+    await firmware.post(HP, second)
+    while len([r for r in reader.requests[0] if r[1] == 32]) < 24:
+        await cycles(dut, 10)
+    await cycles(dut, 200)
+    scheduler.hold = False
+    await finish(dut, firmware, 24)
+    check_records(firmware, scheduler)
+    assert firmware.followers, "no follower copied an outcome"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_abort_in_scan(dut):
+    """An abort while the scan's reads are held ends the scan: every
+    fetched descriptor completes, the ring drains, and after a new set-up
+    an occasion is grouped again."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 5, sizes=(64, 8, 64))
+    source = Source(rng)
+    await firmware.setup()
+    await firmware.post(HP, random_occasion(source, rng, 20))
+    while not [r for r in reader.requests[0] if r[1] == 32]:
+        await cycles(dut, 1)
+    reader.paused[HP] = True
+    await cycles(dut, 30)
+    await apb.write(addr("CTRL"), CTRL_NP_EN | CTRL_HP_ABORT)
+    await cycles(dut, 20)
+    reader.paused[HP] = False
+    while not await apb.read(addr("STATUS")) & STATUS_HP_DRAINED:
+        await cycles(dut, 10)
+    fetched = len([r for r in reader.requests[0] if r[1] == 64])
+    await finish(dut, firmware, fetched)
+    aborted = set()
+    for seq in range(fetched):
+        desc, _, visible = firmware.posted[HP][seq]
+        if expected_check(desc, HP, visible) is None:
+            aborted.add((HP, seq))
+    firmware.posted[HP] = firmware.posted[HP][:fetched]
+    ended = set(range(fetched))
+    statuses = check_records(firmware, scheduler, aborted=aborted, no_start=ended)
+    assert statuses.get(ABORTED, 0) == len(aborted) and not scheduler.jobs
+
+    # The ring works again, with groups; sequence numbers go on
+    await firmware.setup_ring(HP)
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
+    await firmware.post(HP, random_occasion(source, rng, 16))
+    await finish(dut, firmware, fetched + 16)
+    check_records(firmware, scheduler, aborted=aborted, no_start=ended)
+    assert hp_plan(firmware, no_start=ended).get(fetched + 1, {}).get("role") is not None
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_abort_keeps_finished_leader(dut):
+    """A leader whose result is in the reorder buffer when its ring is
+    aborted (the completion ring is full) keeps it, and its follower
+    completes from it; a follower whose leader had no result is aborted."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 6, sizes=(32, 8, 2))
+    source = Source(rng)
+    firmware.consuming = False
+    await firmware.setup()
+    scheduler.hold = True
+    solo = source.dci(link=0)
+    kept = source.dci(link=0)
+    lost = source.dci(link=0)
+    candidates = [member(source, solo, [0x1111]), member(source, kept, [0x2222]),
+                  member(source, kept, [0x3333]), member(source, lost, [0x4444]),
+                  member(source, lost, [0x5555])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = 5
+    await firmware.post(HP, candidates)
+    while len(scheduler.jobs) < 3:
+        await cycles(dut, 4)
+    # Results of the first two jobs (the start and the kept group's leader)
+    scheduler.release(2)
+    while len(scheduler.returned) < 2:
+        await cycles(dut, 2)
+    await cycles(dut, 40)
+    await apb.write(addr("CTRL"), CTRL_NP_EN | CTRL_HP_ABORT)
+    scheduler.hold = False
+    firmware.consuming = True
+    while not await apb.read(addr("STATUS")) & STATUS_HP_DRAINED:
+        await cycles(dut, 10)
+    await finish(dut, firmware, 5)
+    check_records(firmware, scheduler, aborted={(HP, 3), (HP, 4)})
+    assert firmware.followers == [2], f"followers from the cache {firmware.followers}"
+    watchdog.check()
+
+
+async def cache_write(dut, entry):
+    """Waits for the cache write of an entry, then returns at the falling
+    edge after the clock edge that writes it, before any read can follow."""
+    ram = dut.u_cmd.u_cache.u_ram
+    while True:
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if read(ram.ce) and read(ram.we) and read(ram.addr) == entry:
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            return
+
+
+@cocotb.parametrize(upset=["single", "double", "triple"])
+@cocotb.test()
+async def test_cache_upset(dut, upset):
+    """A single-bit upset of a cache entry is corrected and the follower
+    copies the outcome; a double-bit upset is uncorrectable and a triple
+    upset is miscorrected and caught by the recheck, so in both the follower
+    is decoded alone."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 7)
+    monitor = EccMonitor(dut)
+    source = Source(rng)
+    await firmware.setup()
+    # The scheduler model finds RNTI 0 of the union, shared by both members
+    for _ in range(200):
+        template = source.dci(link=0)
+        probe = dict(IN_ADDR=template.in_addr, CCE=template.cce, RNTI_CNT=2,
+                     RNTI=0x2222_1111)
+        result = job_result(probe)
+        if result["FOUND"] and result["RNTI_IDX"] == 0:
+            break
+    else:
+        raise AssertionError("no buffer for which the scheduler model finds RNTI 0")
+    candidates = [member(source, template, [0x1111]), member(source, template, [0x1111, 0x2222])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = 2
+    dut.cache_inject_arm.value = int(upset != "triple")
+    dut.inject_bit0.value = 17
+    dut.inject_bit1.value = 250
+    dut.inject_double.value = int(upset == "double")
+    if upset == "triple":
+        cocotb.start_soon(flip_three(dut))
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, 2)
+    dut.cache_inject_arm.value = 0
+    fallback = {1} if upset != "single" else set()
+    check_records(firmware, scheduler, fallback=fallback)
+    if upset == "single":
+        assert firmware.followers == [1]
+        assert monitor.events == [(0, 0, monitor.events[0][2])] and monitor.events[0][2]
+        assert monitor.internal == 0 and monitor.taken == 1
+    elif upset == "double":
+        assert monitor.events and monitor.events[0][0] == 1 and monitor.internal == 0
+        assert monitor.taken == 1
+        assert sorted(job["INDEX"] for job in scheduler.jobs) == [0, 1]
+    else:
+        assert monitor.internal == 1, "recheck mismatch not reported"
+        assert monitor.events and monitor.events[-1][0] == 1
+        assert sorted(job["INDEX"] for job in scheduler.jobs) == [0, 1]
+    watchdog.check()
+
+
+async def flip_three(dut):
+    """Flips three payload bits of cache entry 0 right after it is written,
+    which SECDED takes for a single error and corrects wrongly."""
+    await cache_write(dut, 0)
+    macro = dut.u_cmd.u_cache.u_ram.g_fakeram7_64x256.g_column[0].u_macro
+    word = read(macro.mem[0])
+    macro.mem[0].value = word ^ (1 << 70) ^ (1 << 80) ^ (1 << 90)
+
+
+
+@cocotb.test()
+async def test_reset_in_scan(dut):
+    """A reset while scan reads are in flight clears the occasion state; an
+    access right after it completes, and a new occasion is grouped from
+    sequence number 0."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 8, sizes=(64, 8, 64))
+    source = Source(rng)
+    await firmware.setup()
+    await firmware.post(HP, random_occasion(source, rng, 30))
+    while len([r for r in reader.requests[0] if r[1] == 32]) < 6:
+        await cycles(dut, 1)
+    firmware.task.cancel()
+    async with apb.lock:
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+    value, error, waits = await apb.transfer(addr("HP_CI"), False, setup_now=True)
+    assert (value, error, waits) == (0, 0, 0), f"first access after reset: {value, error, waits}"
+
+    memory.data.clear()
+    firmware = Firmware(dut, apb, memory, (64, 8, 64))
+    scheduler.jobs.clear()
+    await firmware.setup()
+    await firmware.post(HP, random_occasion(source, rng, 24))
+    await finish(dut, firmware, 24)
+    check_records(firmware, scheduler)
+    assert firmware.followers, "no follower copied an outcome after the reset"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_read_errors_in_occasions(dut):
+    """Random scan-read and fetch-read errors inside occasions: a candidate
+    whose scan read fails is ungrouped, a start whose fetch fails leaves its
+    occasion ungrouped, and a leader whose fetch fails sends its followers
+    to decode alone."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 200000, SEED + 9, sizes=(64, 8, 64))
+    source = Source(rng)
+    await firmware.setup()
+    scan_errors = set()
+    fetch_errors = {}
+    for _ in range(3):
+        candidates = random_occasion(source, rng, 16)
+        first = len(firmware.posted[HP])
+        for offset in range(16):
+            address = firmware.base[HP] + 64 * ((firmware.pi[HP] + offset) % firmware.size[HP])
+            draw = rng.random()
+            if draw < 0.12:
+                reader.inject(address, AXI_SLVERR, length=32)
+                scan_errors.add(first + offset)
+            elif draw < 0.24 or (offset == 0 and draw < 0.4):
+                reader.inject(address, AXI_SLVERR, length=64)
+                fetch_errors[(HP, first + offset)] = ERR_DESC_SLVERR
+        await firmware.post(HP, candidates)
+    await finish(dut, firmware, 48)
+    check_records(firmware, scheduler, descriptor_errors=fetch_errors, scan_errors=scan_errors)
+    plan = hp_plan(firmware, descriptor_errors=fetch_errors, scan_errors=scan_errors)
+    assert [seq for seq in scan_errors if plan[seq]["role"] != "none"] == []
+    assert fetch_errors and scan_errors
+    dut._log.info(f"scan errors {sorted(scan_errors)}, fetch errors {sorted(fetch_errors)}, "
+                  f"followers {firmware.followers}")
+    watchdog.check()
