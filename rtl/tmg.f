@@ -15,6 +15,11 @@ rtl/crc/tmg_crc_check.v
 rtl/crc/tmg_crc_track.v
 rtl/regs/tmg_regs.v
 rtl/err/tmg_err.v
+rtl/common/tmg_secded_cache_enc.v
+rtl/common/tmg_secded_cache_dec.v
+rtl/cmd/tmg_cmd_scan.v
+rtl/cmd/tmg_cmd_admit.v
+rtl/cmd/tmg_cmd_cache.v
 rtl/cmd/tmg_cmd_fetch.v
 rtl/cmd/tmg_cmd_check.v
 rtl/cmd/tmg_cmd_rob.v

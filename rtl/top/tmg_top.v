@@ -328,12 +328,6 @@ module tmg_top #(
   assign event_pulse         = cmd_event_pulse | err_event_pulse;
 
   // Sources of units not wired yet
-  assign cache_ecc_valid          = 1'b0;
-  assign cache_ecc_uncorrectable  = 1'b0;
-  assign cache_ecc_entry          = {OCC_W{1'b0}};
-  assign cache_ecc_syndrome       = 9'd0;
-  assign cache_inject_taken_pulse = 1'b0;
-  assign cmd_internal_err_pulse   = 1'b0;
   assign bp_internal_err_pulse    = 1'b0;
   assign bp_wdog_pulse            = 1'b0;
   assign scl_wdog_pulse           = 1'b0;
@@ -504,7 +498,17 @@ module tmg_top #(
       .res_ready        (res_ready),
       .res_data         (res_data),
       .abort_hp         (abort_hp),
-      .abort_np         (abort_np)
+      .abort_np         (abort_np),
+      .cache_ecc_valid         (cache_ecc_valid),
+      .cache_ecc_uncorrectable (cache_ecc_uncorrectable),
+      .cache_ecc_entry         (cache_ecc_entry),
+      .cache_ecc_syndrome      (cache_ecc_syndrome),
+      .internal_err_pulse      (cmd_internal_err_pulse),
+      .cache_inject_arm        (cache_inject_arm),
+      .inject_double           (inject_double),
+      .inject_bit0             (inject_bit0),
+      .inject_bit1             (inject_bit1),
+      .cache_inject_taken_pulse(cache_inject_taken_pulse)
   );
 
   // ===========================================================================
