@@ -30,16 +30,16 @@ R1    A steady stream of DCI candidates keeps   High      Priority is applied on
       because a normal job waited for an idle             normal job is committed after at most
       engine.                                             8 high-priority commits; SCL keeps one
                                                           queue per ring.
-R2    Two candidates with equal CCE, level and  High      The group key holds the LLR buffer      planned: ``front_cmd`` grouping
-      size but different LLR buffers are                  address, CCE, level, N, K, E, list      tests
+R2    Two candidates with equal CCE, level and  High      The group key holds the LLR buffer      ``front_cmd_occ``
+      size but different LLR buffers are                  address, CCE, level, N, K, E, list      ``test_grouping``
       merged, and one decodes the other's                 size and BP settings; the group
       LLRs; a group decoded with the leader's             decodes with the union of RNTIs, at
       RNTIs alone misses a DCI sent to a                  most four, and a fifth starts a new
       follower's RNTI.                                    group.
 R3    A UCI descriptor with A outside 12 to     Medium    UCI field checks of their own           ``front_cmd``
-      1,706, E too small or a code block above            (``ERR_K``, ``ERR_UCI_CB``,             ``test_field_checks``; encoder
-      N reaches the encoder and hangs it or               ``ERR_ALIGN``) before acceptance; the   watchdog planned with the encoder
-      writes a wrong buffer.                              encoder has a watchdog.
+      1,706, E too small or a code block above            (``ERR_K``, ``ERR_UCI_CB``,             ``test_field_checks``;
+      N reaches the encoder and hangs it or               ``ERR_ALIGN``) before acceptance; the   ``top_errors``; ``uci``
+      writes a wrong buffer.                              encoder has a watchdog.                 ``test_watchdog``
 R4    One completion order across both rings    Medium    Order is kept per ring; records carry   ``top_mixed``; the scoreboard
       makes every DCI record wait behind a                ring and sequence number and the rings  matches by ring and sequence
       slow PBCH decode.                                   interleave freely.
@@ -47,10 +47,10 @@ R5    For N up to 256, two positions of one     Medium    The drain takes up to 
       16-LLR store row fall in one accumulator            row for N up to 256.                    = 32 to 512
       bank, so a one-cycle drain needs two
       reads of one bank.
-R6    An occasion-start descriptor that fails   High      The start descriptor completes with     ``front_cmd``
-      a check or a read loses the occasion                its error and the rest of the occasion  ``test_field_checks``
-      flag, so the rest waits for a scan that             is processed ungrouped in ring order.   (ERR_OCC_VISIBLE); check and read
-      never starts or joins a stale occasion.                                                     failure cases planned
+R6    An occasion-start descriptor that fails   High      The start descriptor completes with     ``front_cmd_occ``
+      a check or a read loses the occasion                its error and the rest of the occasion  ``test_start_not_grouped``;
+      flag, so the rest waits for a scan that             is processed ungrouped in ring order.   ``front_cmd``
+      never starts or joins a stale occasion.                                                     ``test_field_checks``
 R7    A reset with reads outstanding lets a     High      ``rst_n`` also resets the interconnect  ``dma``
       late response from before the reset                 and memory; every VALID and READY is    ``test_reset_mid_traffic``;
       reach the new job, and an APB access in             low in reset; PREADY is low in reset    ``top_reset``
@@ -70,23 +70,23 @@ R10   The SCL latency figure counts the BP      Medium    SCL latency is measure
 R11   With a 3-cycle sorter the split loop      High      The sorter has a latency of 2 cycles,   ``sorter`` unit tests;
       takes 5 cycles and 124 splits exceed the            so the split loop repeats every 4       ``scl_latency``
       SCL budget.                                         cycles.
-R12   A leader whose second descriptor fetch    High      A follower copies only a decode         planned: ``front_cmd`` leader read
-      returns SLVERR is never decoded; its                outcome; otherwise it is decoded as a   error
-      follower waits for a cache entry that               job of its own.
+R12   A leader whose second descriptor fetch    High      A follower copies only a decode         ``front_cmd_occ``
+      returns SLVERR is never decoded; its                outcome; otherwise it is decoded as a   ``test_leader_fetch_error``,
+      follower waits for a cache entry that               job of its own.                         ``test_read_errors_in_occasions``
       never comes, or copies the error.
-R13   A later occasion's scan rewrites the      High      Role, leader index and union are        planned: ``front_cmd`` back-to-
-      group table while an earlier leader                 copied into each job's context at       back occasions, retry after scan,
-      still waits, so it decodes without a                admission; the next scan starts only    abort in mid-scan
-      follower's RNTI; the same after a retry             after every candidate of the previous
+R13   A later occasion's scan rewrites the      High      Role, leader index and union are        ``front_cmd_occ``
+      group table while an earlier leader                 copied into each job's context at       ``test_occasions_back_to_back``,
+      still waits, so it decodes without a                admission; the next scan starts only    ``test_abort_in_scan``,
+      follower's RNTI; the same after a retry             after every candidate of the previous   ``test_reset_in_scan``
       or an abort in mid-scan.                            occasion is admitted; abort and ring
                                                           set-up clear occasion state.
-R14   A leader has decoded a follower's DCI     Medium    A follower whose leader has a decode    planned: ``front_cmd`` abort with
-      but its record has not retired when the             outcome counts as finished and          a finished leader
+R14   A leader has decoded a follower's DCI     Medium    A follower whose leader has a decode    ``front_cmd_occ`` ``test_abort_kee
+      but its record has not retired when the             outcome counts as finished and          ps_finished_leader``
       ring is aborted; the follower completes             completes from it.
       ABORTED and the DCI is lost.
-R15   A 3-bit upset in an outcome-cache entry   High      Every follower record that reports a    planned: ``front_cmd`` cache upset
-      is miscorrected and a follower reports a            match passes the final CRC recheck
-      payload that fails its CRC.                         with its RNTI; a mismatch is treated
+R15   A 3-bit upset in an outcome-cache entry   High      Every follower record that reports a    ``front_cmd_occ``
+      is miscorrected and a follower reports a            match passes the final CRC recheck      ``test_cache_upset`` (three-bit
+      payload that fails its CRC.                         with its RNTI; a mismatch is treated    case)
                                                           as an uncorrectable entry.
 R16   A weak PBCH with every LLR in [-1, +1]    High      The shift rounds symmetrically on the   planned: BP model and unit tests
       and a BP shift of 2 gives an all-zero BP            magnitude, and an all-zero BP input
@@ -97,9 +97,9 @@ R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset 
       63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
       pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
                                                           recheck mismatches.
-S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   planned: ``front_cmd`` filtering
-      0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the
-      filtering the leader's outcome before               leader's too, is filtered against its
+S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
+      0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
+      filtering the leader's outcome before               leader's too, is filtered against its   filter)
       the cache write loses the follower's                own list.
       DCI.
 S2    Firmware polling the phase bit reads a    High      The record is written with the old      ``front_cmd``

@@ -330,7 +330,8 @@ Bits   Field         Description
 23:16  ``BIT1``      Second code-word bit, with ``DOUBLE``
 =====  ============  =================================================================
 
-The store's code word is data bits 0 to 95 followed by check bits 96 to 103. A bit
+The store's code word is data bits 0 to 95 followed by check bits 96 to 103, and the
+cache's code word is data bits 0 to 246 followed by check bits 247 to 255. A bit
 position outside the code word flips nothing, and with ``DOUBLE`` and ``BIT1`` equal to
 ``BIT0`` the two flips cancel. A write of ``ECC_INJECT`` with ``PSTRB[0]`` in the cycle in
 which the block clears ``ARM`` wins.
@@ -432,6 +433,11 @@ C = 1. The CRC length L is 6 for A from 12 to 19 and 11 otherwise, and n_PC is 3
 from 12 to 19 and 0 otherwise. K_r = ceil(A/C) + L and E_r = floor(E/C). The job is
 rejected with ``ERR_UCI_CB`` unless K_r + n_PC <= N, K_r + n_PC <= E_r and
 E_r <= 8192.
+
+The encoder forms up to 32 coded bits a cycle. When the bus does not stall, a UCI job with
+A = 1,706, N = 1,024 and two code blocks completes within 600 cycles of its acceptance for
+E = 8,192 and within 900 cycles for E = 16,383, the largest E that the code-block rule
+admits.
 
 5. Operation
 ============

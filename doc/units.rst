@@ -88,6 +88,23 @@ clients and the record write client connect to the DMA.
    input  [RESULT_W-1:0]    res_data
    // abort state per ring, held until drained
    output                   abort_hp, abort_np
+   // outcome cache errors and injection, to and from tmg_err
+   output                   cache_ecc_valid
+   output                   cache_ecc_uncorrectable
+   output [OCC_W-1:0]       cache_ecc_entry
+   output [8:0]             cache_ecc_syndrome
+   output                   internal_err_pulse        // follower recheck mismatch
+   input                    cache_inject_arm
+   input                    inject_double
+   input  [7:0]             inject_bit0, inject_bit1
+   output                   cache_inject_taken_pulse
+
+The occasion scan, the group table and the outcome cache are parts of the command processor
+(``tmg_cmd_scan``, ``tmg_cmd_admit``, ``tmg_cmd_cache``). Descriptor client 0 also carries the
+scan's 32-byte reads (words 0 to 7). A leader job carries the union of RNTIs in ``J_RNTI`` and
+``J_RNTI_CNT``, and a follower is sent to the scheduler only when it is decoded on its own.
+High-priority jobs carry ``J_OUT_ADDR`` = 0. A follower recheck mismatch pulses
+``internal_err_pulse`` together with an uncorrectable cache event.
 
 4. tmg_dma
 ==========

@@ -15,6 +15,10 @@ PAYLOAD_BASE = 0x12_3450_0000
 OUTPUT_BASE = 0x0A_0000_0000
 OUTPUT_STRIDE = 0x1000
 LARGEST = (1706, 8192, 10)
+LONGEST = (1706, 16383, 10)
+# Cycle bounds of the interface specification, no bus stalls
+LARGEST_BOUND = 600
+LONGEST_BOUND = 900
 WDOG_UCI_RESET = 0x10000
 WDOG_SLACK = 8
 ABORT_SAMPLE_CYCLES = 2
@@ -344,14 +348,16 @@ async def test_reset_mid_job(dut):
 # ===========================================================================
 @cocotb.test()
 async def test_largest_job_cycles(dut):
-    """A = 1,706, E = 8,192, N = 1,024, two code blocks, without stalls."""
+    """A = 1,706, N = 1,024, two code blocks, E = 8,192 and E = 16,383, without stalls."""
     bench = await bench_for(dut, 14, read_latency=(1, 1), write_latency=(1, 1))
     factory = Factory(random.Random(14))
-    job = factory.job(*LARGEST, offset=0)
-    assert job.plan.C == 2 and job.plan.E_r == 4096
-    await run_jobs(bench, [job])
-    cycles = job.result_cycle - job.accepted
-    dut._log.info("largest job (A = 1706, E = 8192, N = 1024, C = 2): %d cycles from job "
-                  "accepted to result", cycles)
-    # The watchdog's reset value must cover the longest legal job
-    assert cycles < WDOG_UCI_RESET, f"{cycles} cycles, past the watchdog reset value"
+    for shape, bound in ((LARGEST, LARGEST_BOUND), (LONGEST, LONGEST_BOUND)):
+        job = factory.job(*shape, offset=0)
+        assert job.plan.C == 2
+        await run_jobs(bench, [job])
+        cycles = job.result_cycle - job.accepted
+        dut._log.info("largest job (A = %d, E = %d, N = 1024, C = 2): %d cycles from job "
+                      "accepted to result", shape[0], shape[1], cycles)
+        assert cycles <= bound, f"{cycles} cycles for E = {shape[1]}, bound {bound}"
+        # The watchdog's reset value must cover the longest legal job
+        assert cycles < WDOG_UCI_RESET, f"{cycles} cycles, past the watchdog reset value"
