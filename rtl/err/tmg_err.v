@@ -241,8 +241,21 @@ module tmg_err (
   assign inject_persist = ecc_inject[EI_PERSIST_BIT];
   assign inject_memory = ecc_inject[EI_MEM_LSB+:2];
 
-  assign store_inject_arm = inject_armed && (inject_memory == ECC_MEM_STORE);
-  assign cache_inject_arm = inject_armed && (inject_memory == ECC_MEM_CACHE);
+  // A once-mode injection is spent in the cycle after its taken pulse, until
+  // the register file has cleared ARM, so the next write is never injected
+  // by the same arming.
+  reg spent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spent_reg <= 1'b0;
+    end else begin
+      spent_reg <= inject_clear_pulse;
+    end
+  end
+
+  assign store_inject_arm = inject_armed && !spent_reg && (inject_memory == ECC_MEM_STORE);
+  assign cache_inject_arm = inject_armed && !spent_reg && (inject_memory == ECC_MEM_CACHE);
   assign inject_double = ecc_inject[EI_DOUBLE_BIT];
   assign inject_bit0 = ecc_inject[EI_BIT0_LSB+:EI_BIT_W];
   assign inject_bit1 = ecc_inject[EI_BIT1_LSB+:EI_BIT_W];

@@ -222,10 +222,13 @@ module tmg_err_chk (
   // clears ARM through the register file, which then reads 0 in the next
   // cycle unless software rewrites it in that cycle (the register file's own
   // checker holds that half).
+  // The cycle after a once-mode take is spent, whatever ARM reads then.
   a_arm_decode :
   assert property (@(posedge clk)
-                   store_inject_arm == (ecc_inject[ARM_BIT] && ecc_inject[MEM_LSB+:2] == 2'd0) &&
-                   cache_inject_arm == (ecc_inject[ARM_BIT] && ecc_inject[MEM_LSB+:2] == 2'd1))
+                   store_inject_arm == (ecc_inject[ARM_BIT] && ecc_inject[MEM_LSB+:2] == 2'd0 &&
+                                        !$past(inject_clear_pulse)) &&
+                   cache_inject_arm == (ecc_inject[ARM_BIT] && ecc_inject[MEM_LSB+:2] == 2'd1 &&
+                                        !$past(inject_clear_pulse)))
   else $error("arm outputs do not follow ECC_INJECT");
 
   a_store_taken_armed :

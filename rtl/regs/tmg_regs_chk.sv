@@ -106,7 +106,7 @@ module tmg_regs_chk (
   )));
 
   a_event_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk)
       rst_n && |event_pulse |=> (irq_status & $past(
       event_pulse
   )) == $past(
@@ -129,7 +129,7 @@ module tmg_regs_chk (
   assert property (@(posedge clk) rst_n && np_setup_pulse |-> !np_enable && !np_aborting);
 
   a_cq_setup_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk)
       rst_n && cq_setup_pulse |-> !(hp_enable || np_enable || hp_aborting || np_aborting || hp_busy || np_busy));
 
   // ===========================================================================
@@ -166,7 +166,7 @@ module tmg_regs_chk (
   };
 
   a_pulse_in_write :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk)
       (pulses & ~pulse_allowed) == 7'd0);
 
   a_pulse_one_cycle :
@@ -189,7 +189,7 @@ module tmg_regs_chk (
   // ARM falls after a once-mode injection unless a write of its byte is in
   // progress. Which of the two wins in one cycle is left to the unit tests.
   a_arm_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk)
       rst_n && inject_clear_pulse && !(in_write(
       ADDR_ECC_INJECT
   ) && pstrb[0]) |=> !ecc_inject[0]);

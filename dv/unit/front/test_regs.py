@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbHost, Apb4Bus
 
 from front_env import Apb, Watchdog, cycles, read, reset, start_clock
@@ -423,21 +423,24 @@ async def test_ring_control(dut):
 # Error unit registers
 # ---------------------------------------------------------------------------
 async def write_with_pulse(dut, address, data, strb, pulse=None):
-    """One APB write with `pulse` driven high in its access phase."""
-    await RisingEdge(dut.clk)
+    """One APB write with `pulse` driven high in its access phase.
+
+    Inputs change at falling edges, so the edge that samples them never
+    meets them changing."""
+    await FallingEdge(dut.clk)
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
     dut.s_apb_pwrite.value = 1
     dut.s_apb_paddr.value = address
     dut.s_apb_pwdata.value = data
     dut.s_apb_pstrb.value = strb
-    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
     dut.s_apb_penable.value = 1
     if pulse is not None:
         getattr(dut, pulse).value = 1
-    await FallingEdge(dut.clk)
+    await Timer(1, "ps")
     assert read(dut.s_apb_pready) == 1 and read(dut.s_apb_pslverr) == 0
-    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
     if pulse is not None:
         getattr(dut, pulse).value = 0
     dut.s_apb_psel.value = 0
