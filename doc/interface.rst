@@ -265,8 +265,10 @@ A descriptor ring is empty when ``CI`` equals ``PI``. Firmware writes descriptor
 ``PI`` and then advances ``PI`` (modulo ``SIZE``), so at most ``SIZE`` - 1 descriptors
 are outstanding. The block fetches the descriptor at ``CI`` while the ring is enabled,
 not aborting, not halted, not empty, and its reorder buffer has a free entry, and
-advances ``CI`` when the descriptor has been read. A fetched descriptor slot can be
-reused by firmware at once.
+advances ``CI`` past a descriptor once the block will not read it again, and firmware can
+then reuse its slot at once. On the high-priority ring a fetched descriptor with
+``OCC_START`` holds ``CI`` at its slot until the block has taken it for processing, which
+for an occasion start is after the scan has read the whole occasion (section 5.3).
 
 The block writes records at ``CQ_PI`` and advances it. The completion ring is full when
 ``CQ_PI`` + 1 equals ``CQ_CI`` modulo ``CQ_SIZE``; the writer then waits. Firmware

@@ -221,9 +221,11 @@ module tmg_cmd (
   wire [     BYTES_W-1:0] hp_fetch_req_bytes;
   wire                    hp_fetch_rsp_valid;
   wire                    hp_fetch_rsp_ready;
+  wire                    admit_start_taken;
 
   tmg_cmd_fetch #(
-      .ENTRIES(HP_ROB_DEPTH)
+      .ENTRIES    (HP_ROB_DEPTH),
+      .HOLD_STARTS(1)
   ) u_fetch_hp (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -235,6 +237,7 @@ module tmg_cmd (
       .pi              (hp_pi),
       .setup_pulse     (hp_setup_pulse),
       .ci              (hp_ci),
+      .start_taken     (admit_start_taken),
       .rob_free        (rob_free[0]),
       .rob_reserve     (rob_reserve[0]),
       .rob_accept      (rob_accept[0]),
@@ -270,6 +273,7 @@ module tmg_cmd (
       .pi              (np_pi),
       .setup_pulse     (np_setup_pulse),
       .ci              (np_ci),
+      .start_taken     (1'b0),
       .rob_free        (rob_free[1]),
       .rob_reserve     (rob_reserve[1]),
       .rob_accept      (rob_accept[1]),
@@ -589,6 +593,7 @@ module tmg_cmd (
       .dispatch_entry     (checked_entry),
       .dispatch_job       (!dispatch_local),
       .dispatch_job_data  (checked_job_data),
+      .start_taken        (admit_start_taken),
       .scan_start_valid   (scan_start_valid),
       .scan_start_index   (scan_start_index),
       .scan_start_count   (scan_start_count),

@@ -13,6 +13,7 @@ module tmg_cmd_admit (
     dispatch_entry,
     dispatch_job,
     dispatch_job_data,
+    start_taken,
     scan_start_valid,
     scan_start_index,
     scan_start_count,
@@ -133,6 +134,7 @@ module tmg_cmd_admit (
   input wire [ROB_W-1:0] dispatch_entry;
   input wire dispatch_job;
   input wire [JOB_W-1:0] dispatch_job_data;
+  output wire start_taken;
 
   // Occasion scan
   output wire scan_start_valid;
@@ -603,6 +605,7 @@ module tmg_cmd_admit (
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign start_taken = item_take && item_occ_start;
   assign scan_start_valid = (admit_state_reg == ADMIT_IDLE) && !fallback_reg && item_valid &&
       starts_occasion && !scan_busy && !cancel;
   assign scan_start_index = item_index;

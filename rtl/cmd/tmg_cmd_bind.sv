@@ -50,6 +50,27 @@ bind tmg_cmd tmg_cmd_chk #(
     })
 );
 
+bind tmg_cmd_fetch tmg_cmd_fetch_chk #(
+    .ENTRIES    (ENTRIES),
+    .HOLD_STARTS(HOLD_STARTS),
+    .RING_IDX_W (RING_IDX_W),
+    .LEVEL_W    (LEVEL_W)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .setup_pulse  (setup_pulse),
+    .size         (size),
+    .ci           (ci),
+    .ci_count     (ci_reg),
+    .push_index   (track_head[RING_IDX_W-1:0]),
+    .fetched_start(fetched_start),
+    .hold_push    (hold_push),
+    .hold_pop     (hold_pop),
+    .start_taken  (start_taken),
+    .held_count   (held_count_reg),
+    .skip_count   (skip_count_reg)
+);
+
 bind tmg_cmd_rob tmg_cmd_rob_chk #(
     .DEPTH  (DEPTH),
     .ENTRY_W(ENTRY_W),

@@ -14,6 +14,7 @@ module tmg_cmd_fetch (
     pi,
     setup_pulse,
     ci,
+    start_taken,
     rob_free,
     rob_reserve,
     rob_accept,
@@ -39,12 +40,15 @@ module tmg_cmd_fetch (
   `include "tmg_defs.vh"
 
   parameter integer ENTRIES = ROB_HP_DEPTH;
+  parameter integer HOLD_STARTS = 0;
 
   localparam integer WORDS_W = 12 * 32;
   localparam integer VISIBLE_W = 6;
   localparam integer TRACK_W = VISIBLE_W + RING_IDX_W;
   localparam integer LEVEL_W = $clog2(ENTRIES + 1);
   localparam [VISIBLE_W-1:0] VISIBLE_SAT = {VISIBLE_W{1'b1}};
+  localparam integer HOLD_DEPTH = (ENTRIES > 1) ? ENTRIES : 2;
+  localparam integer HOLD_W = $clog2(HOLD_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +62,9 @@ module tmg_cmd_fetch (
   input wire [RING_IDX_W-1:0] pi;
   input wire setup_pulse;
   output wire [RING_IDX_W-1:0] ci;
+
+  // Admission of a descriptor fetched with OCC_START, after its scan if any
+  input wire start_taken;
 
   // Reorder buffer
   input wire rob_free;
@@ -247,6 +254,82 @@ module tmg_cmd_fetch (
   end
 
   // ===========================================================================
+  // Occasion holds
+  // ===========================================================================
+  // The scan reads an occasion's descriptors again after the fetch, so CI
+  // stops at the oldest fetched OCC_START descriptor until the admission has
+  // taken it. Firmware may reuse a slot once CI has passed it, and a scan of
+  // a reused slot would group the wrong descriptor. Starts fetched before a
+  // ring set-up are counted off as they are taken and hold nothing.
+  reg     [RING_IDX_W-1:0] held_reg       [0:ENTRIES-1];
+  reg     [    HOLD_W-1:0] held_head_reg;
+  reg     [    HOLD_W-1:0] held_tail_reg;
+  reg     [   LEVEL_W-1:0] held_count_reg;
+  reg     [   LEVEL_W-1:0] skip_count_reg;
+  reg     [RING_IDX_W-1:0] held_index;
+  wire                     fetched_start;
+  wire                     hold_push;
+  wire                     skip_taken;
+  wire                     hold_pop;
+  wire                     hold_active;
+  wire    [    HOLD_W-1:0] held_head_next;
+  wire    [    HOLD_W-1:0] held_tail_next;
+  integer                  held_slot;
+
+  assign fetched_start = (HOLD_STARTS != 0) && last_beat &&
+      ((beat_reg == 2'd0) ? rd_rsp_data[D_OCC_START_BIT] : words_reg[D_OCC_START_BIT]);
+  assign hold_push = fetched_start && !setup_pulse && (stale_reg == {LEVEL_W{1'b0}});
+  assign skip_taken = start_taken && (skip_count_reg != {LEVEL_W{1'b0}});
+  assign hold_pop = start_taken && !skip_taken && !setup_pulse;
+  assign held_head_next = ({1'b0, held_head_reg} + 1'b1 == HOLD_DEPTH[HOLD_W:0]) ?
+      {HOLD_W{1'b0}} : held_head_reg + 1'b1;
+  assign held_tail_next = ({1'b0, held_tail_reg} + 1'b1 == HOLD_DEPTH[HOLD_W:0]) ?
+      {HOLD_W{1'b0}} : held_tail_reg + 1'b1;
+  assign hold_active = (held_count_reg != {LEVEL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_head_reg  <= {HOLD_W{1'b0}};
+      held_tail_reg  <= {HOLD_W{1'b0}};
+      held_count_reg <= {LEVEL_W{1'b0}};
+      skip_count_reg <= {LEVEL_W{1'b0}};
+    end else if (setup_pulse) begin
+      held_head_reg <= {HOLD_W{1'b0}};
+      held_tail_reg <= {HOLD_W{1'b0}};
+      held_count_reg <= {LEVEL_W{1'b0}};
+      skip_count_reg <= skip_count_reg + held_count_reg +
+          {{(LEVEL_W - 1) {1'b0}}, fetched_start} - {{(LEVEL_W - 1) {1'b0}}, start_taken};
+    end else begin
+      if (hold_push) begin
+        held_tail_reg <= held_tail_next;
+      end
+      if (hold_pop) begin
+        held_head_reg <= held_head_next;
+      end
+      held_count_reg <= held_count_reg + {{(LEVEL_W - 1) {1'b0}}, hold_push} -
+          {{(LEVEL_W - 1) {1'b0}}, hold_pop};
+      skip_count_reg <= skip_count_reg + {{(LEVEL_W - 1) {1'b0}}, fetched_start && !hold_push} -
+          {{(LEVEL_W - 1) {1'b0}}, skip_taken};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_push) begin
+      held_reg[held_tail_reg] <= track_head[RING_IDX_W-1:0];
+    end
+  end
+
+  // Read mux over the entries that exist
+  always @(*) begin
+    held_index = held_reg[0];
+    for (held_slot = 1; held_slot < ENTRIES; held_slot = held_slot + 1) begin
+      if (held_head_reg == held_slot[HOLD_W-1:0]) begin
+        held_index = held_reg[held_slot];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
   assign rd_req_valid = req_valid_reg;
@@ -255,7 +338,7 @@ module tmg_cmd_fetch (
   assign rd_rsp_ready = !hold_valid_reg;
   assign rob_reserve  = issue;
   assign rob_accept   = last_beat;
-  assign ci           = ci_reg;
+  assign ci           = hold_active ? held_index : ci_reg;
   assign desc_valid   = hold_valid_reg;
   assign desc_words   = words_reg;
   assign desc_err     = err_reg;

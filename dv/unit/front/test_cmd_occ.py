@@ -9,8 +9,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from front_env import AXI_SLVERR, cycles, job_result, read
 from front_spec import (
-    ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC_VISIBLE, ERR_TERM,
-    HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, STATUS_HP_DRAINED, addr, expected_check,
+    ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC, ERR_OCC_VISIBLE,
+    ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE, STATUS_HP_DRAINED,
+    addr, expected_check,
 )
 from test_cmd import Firmware, Source, check_record_writes, check_records, hp_plan, start_env
 
@@ -492,3 +493,106 @@ async def test_read_errors_in_occasions(dut):
     dut._log.info(f"scan errors {sorted(scan_errors)}, fetch errors {sorted(fetch_errors)}, "
                   f"followers {firmware.followers}")
     watchdog.check()
+
+
+def found_candidate(source, rng):
+    """An ungrouped candidate that the scheduler model finds, with one or
+    two RNTIs of its own."""
+    for _ in range(200):
+        count = rng.randint(1, 2)
+        desc = source.dci(link=0, rnti_cnt=count,
+                          rnti=tuple(rng.getrandbits(16) | 1 for _ in range(count))
+                          + (0,) * (4 - count))
+        probe = dict(IN_ADDR=desc.in_addr, CCE=desc.cce, RNTI_CNT=desc.rnti_cnt,
+                     RNTI=sum(value << (16 * slot) for slot, value in enumerate(desc.rnti)))
+        if expected_check(desc, HP, SCAN_VISIBLE) is None and job_result(probe)["FOUND"]:
+            return desc
+    raise AssertionError("no candidate that the scheduler model finds")
+
+
+@cocotb.test()
+async def test_occasion_slots_reused(dut):
+    """Three occasions of six ungrouped candidates fill a ring of 16 slots,
+    so firmware writes the third occasion into slots of the first as soon as
+    CI allows. The read client takes few requests, as when LLR reads of
+    other jobs fill the DMA, and decode results take hundreds of cycles.
+    Every candidate is sent with its own RNTIs and every record reports its
+    DCI."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 200000, SEED + 10, sizes=(16, 8, 32), scheduler_delay=(150, 700))
+    reader.ready_rate = 0.2
+    reader.latency = (2, 30)
+    source = Source(rng)
+    await firmware.setup()
+    occasions = []
+    for _ in range(3):
+        candidates = [found_candidate(source, rng) for _ in range(6)]
+        candidates[0].occ_start = 1
+        candidates[0].occ_cnt = len(candidates)
+        occasions.append(candidates)
+    await firmware.post(HP, occasions[0] + occasions[1])
+    await firmware.post(HP, occasions[2])
+    slots = [index for _, index, _ in firmware.posted[HP]]
+    assert set(slots[12:]) & set(slots[:6]), "no slot of the first occasion was reused"
+    await finish(dut, firmware, 18)
+    assert roles(firmware) == [ROLE_LEADER] * 18
+    statuses = check_records(firmware, scheduler)
+    assert statuses == {0x00: 18}, f"statuses {statuses}"
+    assert all(record["found"] for record in firmware.records)
+    assert len(scheduler.jobs) == 18 and not firmware.followers
+    scans = [length for _, length, _ in reader.requests[0] if length == 32]
+    assert len(scans) == 18, f"{len(scans)} scan reads for 18 candidates"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_setup_with_starts_in_flight(dut):
+    """A disabled ring is set up again while reads of descriptors with
+    OCC_START are in flight. Those starts hold nothing on the new ring: CI
+    stays at 0 for them, and an occasion posted after the set-up is fetched,
+    scanned and completed with CI ending at PI."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 60000, SEED + 11)
+    source = Source(rng)
+    skips = []
+    cocotb.start_soon(skip_counts(dut, skips))
+    await firmware.setup()
+    reader.paused[HP] = True
+    # Starts with a count of 0 are rejected, so none of them scans
+    await firmware.post(HP, [source.dci(occ_start=1, occ_cnt=0) for _ in range(6)])
+    while len(reader.requests[0]) < 4:
+        await cycles(dut, 2)
+    await apb.write(addr("CTRL"), CTRL_NP_EN)
+    in_flight = len(reader.requests[0])
+    await apb.write(addr("HP_SIZE"), firmware.size[HP])
+    firmware.pi[HP] = 0
+    reader.paused[HP] = False
+    while len([r for r in firmware.records if r["ring"] == HP]) < in_flight:
+        await cycles(dut, 4)
+    assert await firmware.ci(HP) == 0, "starts from before the set-up moved CI"
+
+    firmware.posted[HP] = firmware.posted[HP][:in_flight]
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
+    candidates = [found_candidate(source, rng) for _ in range(5)]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, in_flight + 5)
+    statuses = check_records(firmware, scheduler)
+    assert statuses == {ERR_OCC: in_flight, 0x00: 5}, f"statuses {statuses}"
+    assert roles(firmware)[in_flight:] == [ROLE_LEADER] * 5
+    assert await firmware.ci(HP) == 5
+    assert len(skips) == in_flight, f"{len(skips)} starts counted off, {in_flight} in flight"
+    watchdog.check()
+
+
+async def skip_counts(dut, cycles_seen):
+    """Cycles in which a start read from before a set-up arrives, which is
+    counted off instead of holding CI."""
+    fetch = dut.u_cmd.u_fetch_hp
+    cycle = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycle += 1
+        if read(dut.rst_n) and read(fetch.fetched_start) and not read(fetch.hold_push):
+            cycles_seen.append(cycle)
