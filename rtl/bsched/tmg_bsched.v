@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_bsched.v : decode job scheduler for slots and the SCL engine
+// tmg_bsched.v : decode job scheduler for slots, BP and SCL
 // ---------------------------------------------------------------------------
 `default_nettype none
 
@@ -54,7 +54,31 @@ module tmg_bsched (
     scl_res_rnti_idx,
     scl_res_metric,
     scl_res_payload,
-    scl_abort_pulse
+    scl_abort_pulse,
+    wdog_scl,
+    scl_wdog_pulse,
+    bp_next_free,
+    bp_next_discard_pulse,
+    bp_job_valid,
+    bp_job_ready,
+    bp_job_slot,
+    bp_job_log2n,
+    bp_job_k,
+    bp_job_type,
+    bp_job_rnti_cnt,
+    bp_job_rnti,
+    bp_job_term,
+    bp_job_iter_cap,
+    bp_job_scale,
+    bp_res_valid,
+    bp_res_ready,
+    bp_res_status,
+    bp_res_found,
+    bp_res_rnti_idx,
+    bp_res_iters,
+    bp_res_class,
+    bp_res_payload,
+    bp_abort_pulse
 );
 
   `include "tmg_defs.vh"
@@ -62,9 +86,6 @@ module tmg_bsched (
   localparam integer RNTI_CNT_W = 3;
   localparam integer TYPE_W = 4;
   localparam integer STATUS_W = 8;
-  localparam integer SKIP_W = 4;
-  localparam [SKIP_W-1:0] SKIP_LIMIT = 4'd8;
-  localparam [1:0] TARGET_SCL = 2'd0;
 
   input wire clk;
   input wire rst_n;
@@ -124,7 +145,33 @@ module tmg_bsched (
   input wire [1:0] scl_res_rnti_idx;
   input wire [PM_W-1:0] scl_res_metric;
   input wire [PAYLOAD_W-1:0] scl_res_payload;
-  output reg scl_abort_pulse;
+  output wire scl_abort_pulse;
+  input wire [WDOG_W-1:0] wdog_scl;
+  output wire scl_wdog_pulse;
+
+  // BP engine
+  input wire bp_next_free;
+  output wire bp_next_discard_pulse;
+  output wire bp_job_valid;
+  input wire bp_job_ready;
+  output wire [SLOT_W-1:0] bp_job_slot;
+  output wire [LOG2N_W-1:0] bp_job_log2n;
+  output wire [K_W-1:0] bp_job_k;
+  output wire [TYPE_W-1:0] bp_job_type;
+  output wire [RNTI_CNT_W-1:0] bp_job_rnti_cnt;
+  output wire [RNTI_MAX*RNTI_W-1:0] bp_job_rnti;
+  output wire [1:0] bp_job_term;
+  output wire [BP_ITER_W-1:0] bp_job_iter_cap;
+  output wire [BP_SCALE_W-1:0] bp_job_scale;
+  input wire bp_res_valid;
+  output wire bp_res_ready;
+  input wire [STATUS_W-1:0] bp_res_status;
+  input wire bp_res_found;
+  input wire [1:0] bp_res_rnti_idx;
+  input wire [BP_ITER_W-1:0] bp_res_iters;
+  input wire [BP_CLASS_W-1:0] bp_res_class;
+  input wire [PAYLOAD_W-1:0] bp_res_payload;
+  output wire bp_abort_pulse;
 
   integer                       slot;
 
@@ -145,9 +192,14 @@ module tmg_bsched (
   reg     [         ADDR_W-1:0] in_addr_reg        [0:SLOTS-1];
   reg                           link_reg           [0:SLOTS-1];
   reg     [         ADDR_W-1:0] link_addr_reg      [0:SLOTS-1];
+  reg     [                1:0] term_reg           [0:SLOTS-1];
+  reg     [      BP_ITER_W-1:0] iter_cap_reg       [0:SLOTS-1];
+  reg     [     BP_SCALE_W-1:0] scale_reg          [0:SLOTS-1];
   reg     [       STATUS_W-1:0] status_reg         [0:SLOTS-1];
   reg     [          SLOTS-1:0] status_load;
   reg     [       STATUS_W-1:0] status_value       [0:SLOTS-1];
+  reg     [      BP_ITER_W-1:0] bp_iters_reg       [0:SLOTS-1];
+  reg     [     BP_CLASS_W-1:0] bp_class_reg       [0:SLOTS-1];
 
   // ===========================================================================
   // Slot state
@@ -156,16 +208,18 @@ module tmg_bsched (
   // dispatch  waiting for rate recovery to start
   // fetch     rate recovery started, done not yet seen
   // filled    slot full after a clean done
-  // queued    in its ring's SCL queue, not yet committed
+  // queued    in its ring's queue of one engine, not yet committed
+  // to_bp     the queue is BP's; cleared by a BP miss
   // ended     result decided, waiting to be sent
   // sent      result sent, slot waits for rate recovery to let go
-  // aborted   ring aborted while the job was in the engine or offered to it
-  // retried   one store error retry taken
+  // aborted   ring aborted while the job was in an engine or offered to it
+  // retried   the one retry from memory taken
   reg     [          SLOTS-1:0] busy_reg;
   reg     [          SLOTS-1:0] dispatch_reg;
   reg     [          SLOTS-1:0] fetch_reg;
   reg     [          SLOTS-1:0] filled_reg;
   reg     [          SLOTS-1:0] queued_reg;
+  reg     [          SLOTS-1:0] to_bp_reg;
   reg     [          SLOTS-1:0] ended_reg;
   reg     [          SLOTS-1:0] sent_reg;
   reg     [          SLOTS-1:0] aborted_reg;
@@ -174,49 +228,37 @@ module tmg_bsched (
   reg     [          SLOTS-1:0] ring_aborting;
   reg                           dispatch_valid_reg;
   reg     [         SLOT_W-1:0] dispatch_slot_reg;
-  reg                           run_valid_reg;
-  reg     [         SLOT_W-1:0] run_slot_reg;
-  reg     [         SLOT_W-1:0] commit_slot_reg;
+  wire                          run_valid_reg;
+  wire    [         SLOT_W-1:0] run_slot_reg;
+  wire    [         SLOT_W-1:0] commit_slot_reg;
+  wire                          bp_run_valid_reg;
+  wire    [         SLOT_W-1:0] bp_run_slot_reg;
+  wire    [         SLOT_W-1:0] bp_commit_slot_reg;
+  reg     [                1:0] committed_ready;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       hp_mask[slot] = ring_reg[slot] == RING_HP;
       ring_aborting[slot] = hp_mask[slot] ? abort_hp : abort_np;
     end
+    committed_ready[0] = !ended_reg[commit_slot_reg] && filled_reg[commit_slot_reg]
+                      && !ring_aborting[commit_slot_reg];
+    committed_ready[1] = !ended_reg[bp_commit_slot_reg] && filled_reg[bp_commit_slot_reg]
+                      && !ring_aborting[bp_commit_slot_reg];
   end
 
   // ===========================================================================
-  // Age order
+  // Queues
   // ===========================================================================
-  // older_reg[i][j] is set when slot i was allocated before slot j. The oldest
-  // member of a set is the one with no older member, so each ring's SCL queue
-  // and the dispatch order are kept without moving entries.
-  reg [SLOTS-1:0] older_reg       [0:SLOTS-1];
-  reg [SLOTS-1:0] dispatch_oldest;
-  reg [SLOTS-1:0] hp_head;
-  reg [SLOTS-1:0] np_head;
-  reg [SLOTS-1:0] dispatch_ready;
-  reg [SLOTS-1:0] hp_ready;
-  reg [SLOTS-1:0] np_ready;
-
-  function automatic [SLOTS-1:0] oldest;
-    input [SLOTS-1:0] members;
-    input [SLOTS*SLOTS-1:0] age_flat;
-    integer row;
-    integer column;
-    reg blocked;
-    begin
-      for (column = 0; column < SLOTS; column = column + 1) begin
-        blocked = 1'b0;
-        for (row = 0; row < SLOTS; row = row + 1) begin
-          if ((row != column) && members[row] && age_flat[row*SLOTS+column]) begin
-            blocked = 1'b1;
-          end
-        end
-        oldest[column] = members[column] && !blocked;
-      end
-    end
-  endfunction
+  // A job waits in one queue at a time: dispatch to rate recovery, then the
+  // queue of its ring for BP or for SCL.
+  reg  [SLOTS-1:0] queue_ready;
+  reg  [SLOTS-1:0] dispatch_ready;
+  wire [SLOTS-1:0] dispatch_oldest;
+  reg  [SLOTS-1:0] hp_ready;
+  reg  [SLOTS-1:0] np_ready;
+  reg  [SLOTS-1:0] bp_hp_ready;
+  reg  [SLOTS-1:0] bp_np_ready;
 
   function automatic [SLOT_W-1:0] encode;
     input [SLOTS-1:0] one_hot;
@@ -238,30 +280,30 @@ module tmg_bsched (
     end
   endfunction
 
-  reg  [SLOTS*SLOTS-1:0] older_flat;
-  wire [      SLOTS-1:0] rr_done_hot;
-  wire [      SLOTS-1:0] dispatch_hot;
-  wire [      SLOTS-1:0] commit_hot;
-  wire [      SLOTS-1:0] run_hot;
+  wire [SLOTS-1:0] rr_done_hot;
+  wire [SLOTS-1:0] dispatch_hot;
+  wire [SLOTS-1:0] commit_hot;
+  wire [SLOTS-1:0] run_hot;
+  wire [SLOTS-1:0] bp_commit_hot;
+  wire [SLOTS-1:0] bp_run_hot;
 
   assign rr_done_hot = decode(rr_done_slot);
   assign dispatch_hot = decode(dispatch_slot_reg);
   assign commit_hot = decode(commit_slot_reg);
   assign run_hot = decode(run_slot_reg);
+  assign bp_commit_hot = decode(bp_commit_slot_reg);
+  assign bp_run_hot = decode(bp_run_slot_reg);
 
   always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      older_flat[slot*SLOTS+:SLOTS] = older_reg[slot];
-    end
     dispatch_ready = busy_reg & dispatch_reg & ~ended_reg & ~ring_aborting;
     if (dispatch_valid_reg) begin
       dispatch_ready[dispatch_slot_reg] = 1'b0;
     end
-    hp_ready = busy_reg & queued_reg & ~ended_reg & ~ring_aborting & hp_mask;
-    np_ready = busy_reg & queued_reg & ~ended_reg & ~ring_aborting & ~hp_mask;
-    dispatch_oldest = oldest(dispatch_ready, older_flat);
-    hp_head = oldest(hp_ready, older_flat);
-    np_head = oldest(np_ready, older_flat);
+    queue_ready = busy_reg & queued_reg & ~ended_reg & ~ring_aborting;
+    hp_ready = queue_ready & ~to_bp_reg & hp_mask;
+    np_ready = queue_ready & ~to_bp_reg & ~hp_mask;
+    bp_hp_ready = queue_ready & to_bp_reg & hp_mask;
+    bp_np_ready = queue_ready & to_bp_reg & ~hp_mask;
   end
 
   // ===========================================================================
@@ -283,8 +325,10 @@ module tmg_bsched (
   end
 
   assign alloc_slot = encode(free_first);
+  // The port is held low in reset, but the state logic uses the ungated
+  // term, because every register it feeds is reset anyway.
   assign job_ready  = rst_n && !(&busy_reg);
-  assign job_accept = job_valid && job_ready;
+  assign job_accept = job_valid && !(&busy_reg);
   assign job_ring   = job_data[J_RING_LSB];
 
   always @(posedge clk) begin
@@ -301,22 +345,9 @@ module tmg_bsched (
       in_addr_reg[alloc_slot]   <= job_data[J_IN_ADDR_LSB+:ADDR_W];
       link_reg[alloc_slot]      <= job_data[J_LINK_LSB];
       link_addr_reg[alloc_slot] <= job_data[J_LINK_ADDR_LSB+:ADDR_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        older_reg[slot] <= {SLOTS{1'b0}};
-      end
-    end else if (job_accept) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (free_first[slot]) begin
-          older_reg[slot] <= {SLOTS{1'b0}};
-        end else begin
-          older_reg[slot][alloc_slot] <= 1'b1;
-        end
-      end
+      term_reg[alloc_slot]      <= job_data[J_TERM_LSB+:2];
+      iter_cap_reg[alloc_slot]  <= job_data[J_BP_ITER_LSB+:BP_ITER_W];
+      scale_reg[alloc_slot]     <= job_data[J_BP_SCALE_LSB+:BP_SCALE_W];
     end
   end
 
@@ -359,106 +390,46 @@ module tmg_bsched (
   assign rr_done_ready = rst_n;
 
   // ===========================================================================
-  // Commit to the SCL next-job buffer
+  // Commit to the next-job buffers
   // ===========================================================================
-  // One job at a time owns the engine's next table set, from the table
-  // request until the engine takes the job or the job is cancelled. A
-  // cancelled job keeps the set until its build is done, so no later job
-  // can be offered with a stale table. scl_next_free is ignored in the cycle
-  // after a job is taken, while the engine swaps its sets.
-  reg               commit_valid_reg;
-  reg               cc_sent_reg;
-  reg               built_reg;
-  reg               swap_guard_reg;
-  reg  [SKIP_W-1:0] passes_reg       [0:SLOTS-1];
-  wire [SKIP_W-1:0] np_passes;
-  reg               offer_reg;
-  wire              commit_open;
-  wire              commit_fire;
-  wire              commit_np;
-  wire [ SLOTS-1:0] commit_choice;
-  wire              cc_fire;
-  wire              scl_fire;
-  wire              commit_cancel;
-  wire              offer_set;
+  wire [SLOTS-1:0] commit_choice;
+  wire             commit_fire;
+  wire             commit_valid_reg;
+  wire             offer_reg;
+  wire [SLOTS-1:0] bp_commit_choice;
+  wire             bp_commit_fire;
+  wire             bp_commit_valid_reg;
+  wire             bp_offer_reg;
+  wire             bp_miss;
+  reg  [SLOTS-1:0] enter_one_hot;
 
-  assign commit_open = !commit_valid_reg && !swap_guard_reg && scl_next_free;
-  assign np_passes = passes_reg[encode(np_head)];
-  assign commit_np = (np_head != {SLOTS{1'b0}})
-                  && ((hp_head == {SLOTS{1'b0}}) || (np_passes >= SKIP_LIMIT));
-  assign commit_choice = commit_np ? np_head : hp_head;
-  assign commit_fire = commit_open && (commit_choice != {SLOTS{1'b0}});
-
-  assign cc_req_valid = commit_valid_reg && !cc_sent_reg;
-  assign cc_fire = cc_req_valid && cc_req_ready;
-  assign cc_req_target = TARGET_SCL;
-  assign cc_req_type = type_reg[commit_slot_reg];
-  assign cc_req_log2n = log2n_reg[commit_slot_reg];
-  assign cc_req_k = k_reg[commit_slot_reg];
-  assign cc_req_e = e_reg[commit_slot_reg];
-
-  assign scl_fire = offer_reg && scl_job_ready;
-  assign commit_cancel = commit_valid_reg && !offer_reg && ended_reg[commit_slot_reg] && built_reg;
-  // A cancelled build leaves its tables in the engine's next set, so the set
-  // is discarded and the guard covers the cycle in which next_free recovers.
-  assign scl_next_discard_pulse = commit_cancel;
-  assign offer_set = commit_valid_reg && !offer_reg && built_reg && !ended_reg[commit_slot_reg]
-                  && filled_reg[commit_slot_reg] && !ring_aborting[commit_slot_reg] && !run_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_valid_reg <= 1'b0;
-      cc_sent_reg      <= 1'b0;
-      built_reg        <= 1'b0;
-      swap_guard_reg   <= 1'b0;
-      offer_reg        <= 1'b0;
-    end else begin
-      swap_guard_reg <= scl_fire || commit_cancel;
-      if (commit_fire) begin
-        commit_valid_reg <= 1'b1;
-        cc_sent_reg      <= 1'b0;
-        built_reg        <= 1'b0;
-      end else if (scl_fire || commit_cancel) begin
-        commit_valid_reg <= 1'b0;
-      end
-      if (cc_fire) begin
-        cc_sent_reg <= 1'b1;
-      end
-      if (cc_done_pulse && commit_valid_reg) begin
-        built_reg <= 1'b1;
-      end
-      if (offer_set) begin
-        offer_reg <= 1'b1;
-      end else if (scl_fire) begin
-        offer_reg <= 1'b0;
-      end
+  always @(*) begin
+    enter_one_hot = {SLOTS{1'b0}};
+    if (dispatch_fire) begin
+      enter_one_hot = enter_one_hot | dispatch_hot;
+    end
+    if (bp_miss) begin
+      enter_one_hot = enter_one_hot | bp_run_hot;
     end
   end
 
-  // A normal job counts the high-priority commits that pass it while it is
-  // the head of its queue, from the time it enters the queue.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        passes_reg[slot] <= {SKIP_W{1'b0}};
-      end
-    end else begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (dispatch_fire && dispatch_hot[slot]) begin
-          passes_reg[slot] <= {SKIP_W{1'b0}};
-        end else if (commit_fire && !commit_np && np_head[slot]
-                     && (passes_reg[slot] < SKIP_LIMIT)) begin
-          passes_reg[slot] <= passes_reg[slot] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (commit_fire) begin
-      commit_slot_reg <= encode(commit_choice);
-    end
-  end
+  tmg_bsched_queue u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_pulse     (job_accept),
+      .alloc_one_hot   (free_first),
+      .dispatch_ready  (dispatch_ready),
+      .dispatch_oldest (dispatch_oldest),
+      .enter_one_hot   (enter_one_hot),
+      .hp_ready        (hp_ready),
+      .np_ready        (np_ready),
+      .commit_choice   (commit_choice),
+      .commit_fire     (commit_fire),
+      .bp_hp_ready     (bp_hp_ready),
+      .bp_np_ready     (bp_np_ready),
+      .bp_commit_choice(bp_commit_choice),
+      .bp_commit_fire  (bp_commit_fire)
+  );
 
   assign scl_job_valid = offer_reg;
   assign scl_job_slot = commit_slot_reg;
@@ -469,59 +440,179 @@ module tmg_bsched (
   assign scl_job_rnti_cnt = rnti_cnt_reg[commit_slot_reg];
   assign scl_job_rnti = rnti_reg[commit_slot_reg];
 
-  // ===========================================================================
-  // Running SCL job
-  // ===========================================================================
-  // At most one job is in the engine, so its result belongs to run_slot_reg.
-  // The abort pulse goes out once, unless the result is already offered.
-  reg  run_abort_sent_reg;
-  wire run_first_error;
-  wire run_abort_seen;
-  wire run_retry;
-  wire run_result;
-  wire scl_take;
-  wire out_open;
+  assign bp_job_valid = bp_offer_reg;
+  assign bp_job_slot = bp_commit_slot_reg;
+  assign bp_job_log2n = log2n_reg[bp_commit_slot_reg];
+  assign bp_job_k = k_reg[bp_commit_slot_reg];
+  assign bp_job_type = type_reg[bp_commit_slot_reg];
+  assign bp_job_rnti_cnt = rnti_cnt_reg[bp_commit_slot_reg];
+  assign bp_job_rnti = rnti_reg[bp_commit_slot_reg];
+  assign bp_job_term = term_reg[bp_commit_slot_reg];
+  assign bp_job_iter_cap = iter_cap_reg[bp_commit_slot_reg];
+  assign bp_job_scale = scale_reg[bp_commit_slot_reg];
 
-  assign run_first_error = (scl_res_status == ST_ERR_ECC) && !retried_reg[run_slot_reg];
-  assign run_abort_seen = aborted_reg[run_slot_reg] || ring_aborting[run_slot_reg];
-  assign run_retry = scl_res_valid && run_valid_reg && run_first_error && !run_abort_seen;
-  assign run_result = scl_res_valid && run_valid_reg && !run_retry;
-  assign scl_take = run_result && out_open;
-  assign scl_res_ready = rst_n && (run_retry || scl_take);
+  // ===========================================================================
+  // Code construction
+  // ===========================================================================
+  // One build at a time. A commit waiting for tables is granted the port when
+  // no build is open, and when both engines wait the grant alternates, so
+  // neither commit waits for more than one build of the other.
+  reg               cc_busy_reg;
+  reg               cc_valid_reg;
+  reg               cc_owner_bp_reg;
+  reg               cc_last_bp_reg;
+  wire              cc_want_scl;
+  wire              cc_want_bp;
+  wire              cc_grant;
+  wire              cc_grant_bp;
+  wire              cc_fire;
+  wire              cc_done;
+  wire [SLOT_W-1:0] cc_slot;
+
+  assign cc_grant = !cc_busy_reg && (cc_want_scl || cc_want_bp);
+  assign cc_grant_bp = cc_want_bp && (!cc_want_scl || !cc_last_bp_reg);
+  assign cc_fire = cc_valid_reg && cc_req_ready;
+  assign cc_done = cc_done_pulse && cc_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_valid_reg      <= 1'b0;
-      run_abort_sent_reg <= 1'b0;
-      scl_abort_pulse    <= 1'b0;
+      cc_busy_reg     <= 1'b0;
+      cc_valid_reg    <= 1'b0;
+      cc_owner_bp_reg <= 1'b0;
+      cc_last_bp_reg  <= 1'b0;
     end else begin
-      scl_abort_pulse <= 1'b0;
-      if (scl_fire) begin
-        run_valid_reg      <= 1'b1;
-        run_abort_sent_reg <= 1'b0;
-      end else if (run_retry || scl_take) begin
-        run_valid_reg <= 1'b0;
-      end else if (run_valid_reg && !run_abort_sent_reg && !scl_res_valid && run_abort_seen) begin
-        scl_abort_pulse    <= 1'b1;
-        run_abort_sent_reg <= 1'b1;
+      if (cc_grant) begin
+        cc_busy_reg     <= 1'b1;
+        cc_valid_reg    <= 1'b1;
+        cc_owner_bp_reg <= cc_grant_bp;
+        cc_last_bp_reg  <= cc_grant_bp;
+      end else if (cc_fire) begin
+        cc_valid_reg <= 1'b0;
+      end
+      if (cc_done) begin
+        cc_busy_reg <= 1'b0;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (scl_fire) begin
-      run_slot_reg <= commit_slot_reg;
-    end
-  end
+  assign cc_slot = cc_owner_bp_reg ? bp_commit_slot_reg : commit_slot_reg;
+  assign cc_req_valid = cc_valid_reg;
+  assign cc_req_target = cc_owner_bp_reg ? CC_TARGET_BP : CC_TARGET_SCL;
+  assign cc_req_type = type_reg[cc_slot];
+  assign cc_req_log2n = log2n_reg[cc_slot];
+  assign cc_req_k = k_reg[cc_slot];
+  assign cc_req_e = e_reg[cc_slot];
+
+  // ===========================================================================
+  // Engines
+  // ===========================================================================
+  // An SCL store error or expiry is retried once from memory and comes back
+  // to SCL. A BP store error is retried the same way and comes back to BP,
+  // and a BP miss moves the job to the SCL queue of its ring with its slot
+  // full.
+  wire run_first_event;
+  wire run_abort_seen;
+  wire run_expired;
+  wire run_retry;
+  wire run_result;
+  wire scl_claim;
+  wire scl_take;
+  wire out_open;
+  wire bp_first_error;
+  wire bp_abort_seen;
+  wire bp_retry;
+  wire bp_result;
+  wire bp_claim;
+  wire bp_take;
+
+  assign run_first_event = ((scl_res_status == ST_ERR_ECC) || run_expired)
+                        && !retried_reg[run_slot_reg];
+  assign run_abort_seen = aborted_reg[run_slot_reg] || ring_aborting[run_slot_reg];
+  assign run_retry = scl_res_valid && run_valid_reg && run_first_event && !run_abort_seen;
+  assign scl_claim = scl_res_valid && run_valid_reg;
+  assign run_result = scl_claim && !run_retry;
+  assign scl_take = run_result && out_open;
+  assign scl_res_ready = rst_n && (run_retry || scl_take);
+
+  assign bp_first_error = (bp_res_status == ST_ERR_ECC) && !retried_reg[bp_run_slot_reg];
+  assign bp_abort_seen = aborted_reg[bp_run_slot_reg] || ring_aborting[bp_run_slot_reg];
+  assign bp_retry = bp_res_valid && bp_run_valid_reg && bp_first_error && !bp_abort_seen;
+  assign bp_miss = bp_res_valid && bp_run_valid_reg && (bp_res_status == ST_NOT_FOUND)
+                && !bp_abort_seen;
+  assign bp_claim = bp_res_valid && bp_run_valid_reg;
+  assign bp_result = bp_claim && !bp_retry && !bp_miss;
+  assign bp_take = bp_result && out_open && !scl_claim;
+  assign bp_res_ready = rst_n && (bp_retry || bp_miss || bp_take);
+
+  tmg_bsched_engine #(
+      .WATCHDOG(1)
+  ) u_scl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .next_free      (scl_next_free),
+      .choice         (commit_choice),
+      .commit_fire    (commit_fire),
+      .commit_valid   (commit_valid_reg),
+      .commit_slot    (commit_slot_reg),
+      .committed_ended(ended_reg[commit_slot_reg]),
+      .committed_ready(committed_ready[0]),
+      .cc_want        (cc_want_scl),
+      .cc_grant       (cc_grant && !cc_grant_bp),
+      .cc_done        (cc_done && !cc_owner_bp_reg),
+      .job_valid      (offer_reg),
+      .job_ready      (scl_job_ready),
+      .discard_pulse  (scl_next_discard_pulse),
+      .run_valid      (run_valid_reg),
+      .run_slot       (run_slot_reg),
+      .res_valid      (scl_res_valid),
+      .run_done       (run_retry || scl_take),
+      .abort_seen     (run_abort_seen),
+      .abort_pulse    (scl_abort_pulse),
+      .wdog_limit     (wdog_scl),
+      .wdog_pulse     (scl_wdog_pulse),
+      .expired        (run_expired)
+  );
+
+  tmg_bsched_engine #(
+      .WATCHDOG(0)
+  ) u_bp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .next_free      (bp_next_free),
+      .choice         (bp_commit_choice),
+      .commit_fire    (bp_commit_fire),
+      .commit_valid   (bp_commit_valid_reg),
+      .commit_slot    (bp_commit_slot_reg),
+      .committed_ended(ended_reg[bp_commit_slot_reg]),
+      .committed_ready(committed_ready[1]),
+      .cc_want        (cc_want_bp),
+      .cc_grant       (cc_grant && cc_grant_bp),
+      .cc_done        (cc_done && cc_owner_bp_reg),
+      .job_valid      (bp_offer_reg),
+      .job_ready      (bp_job_ready),
+      .discard_pulse  (bp_next_discard_pulse),
+      .run_valid      (bp_run_valid_reg),
+      .run_slot       (bp_run_slot_reg),
+      .res_valid      (bp_res_valid),
+      .run_done       (bp_retry || bp_miss || bp_take),
+      .abort_seen     (bp_abort_seen),
+      .abort_pulse    (bp_abort_pulse),
+      .wdog_limit     ({WDOG_W{1'b0}}),
+      .wdog_pulse     (),
+      .expired        ()
+  );
 
   // ===========================================================================
   // Results
   // ===========================================================================
-  // An engine result goes first. Other results leave from the lowest slot
-  // whose job has ended and whose table build, if any, has finished.
-  // A job in rate recovery, or whose start is still offered, holds its result
-  // until the done, so no LLR read of a reported job is left in flight. An
-  // offer is never withdrawn, so an aborted job still reads its buffer.
+  // The SCL result goes first, then the BP result. Other results leave from
+  // the lowest slot whose job has ended and whose table build, if any, has
+  // finished. A job in rate recovery, or whose start is still offered, holds
+  // its result until the done, so no LLR read of a reported job is left in
+  // flight. An offer is never withdrawn, so an aborted job still reads its
+  // buffer. BP_ITERS and BP_CLASS report the job's finished BP pass, if any.
+  // An engine result holds the output for its cycle also when it is retried
+  // or goes on to SCL, so the abort inputs never reach the output select.
   reg                        res_valid_reg;
   reg  [       RESULT_W-1:0] res_data_reg;
   reg  [          SLOTS-1:0] ended_ready;
@@ -532,15 +623,25 @@ module tmg_bsched (
   wire [       STATUS_W-1:0] scl_status;
   wire                       scl_found;
   reg  [       RESULT_W-1:0] scl_word;
+  reg  [       RESULT_W-1:0] bp_word;
   reg  [       RESULT_W-1:0] ended_word;
   wire [RNTI_MAX*RNTI_W-1:0] scl_rnti_list;
   wire [         RNTI_W-1:0] scl_rnti;
   wire                       scl_dci;
+  wire                       bp_aborted;
+  wire [       STATUS_W-1:0] bp_status;
+  wire                       bp_found;
+  wire [RNTI_MAX*RNTI_W-1:0] bp_rnti_list;
+  wire [         RNTI_W-1:0] bp_rnti;
+  wire                       bp_dci;
 
   always @(*) begin
     ended_ready = busy_reg & ended_reg & ~sent_reg & ~fetch_reg;
     if (commit_valid_reg) begin
       ended_ready[commit_slot_reg] = 1'b0;
+    end
+    if (bp_commit_valid_reg) begin
+      ended_ready[bp_commit_slot_reg] = 1'b0;
     end
     if (dispatch_valid_reg) begin
       ended_ready[dispatch_slot_reg] = 1'b0;
@@ -556,16 +657,27 @@ module tmg_bsched (
 
   assign out_open = !res_valid_reg || res_ready;
   assign ended_slot = encode(ended_first);
-  assign ended_take = out_open && !scl_take && (ended_ready != {SLOTS{1'b0}});
+  assign ended_take = out_open && !scl_claim && !bp_claim && (ended_ready != {SLOTS{1'b0}});
 
   // A result that comes back after the ring was aborted reports the abort,
-  // and so does a first store error, which would otherwise be retried
-  assign scl_aborted = aborted_reg[run_slot_reg] || (run_first_error && ring_aborting[run_slot_reg]);
-  assign scl_status = scl_aborted ? ST_ABORTED : scl_res_status;
-  assign scl_found = scl_res_found && (scl_status == ST_OK);
+  // and so does a first store error or expiry, which would otherwise be
+  // retried, and a BP miss, which would otherwise go on to SCL
+  assign scl_aborted = aborted_reg[run_slot_reg] || (run_first_event && ring_aborting[run_slot_reg]);
+  assign scl_status = scl_aborted ? ST_ABORTED : run_expired ? ST_ERR_WATCHDOG : scl_res_status;
+  assign scl_found = scl_res_found && (scl_res_status == ST_OK) && !run_expired
+                  && !aborted_reg[run_slot_reg];
   assign scl_rnti_list = rnti_reg[run_slot_reg];
   assign scl_rnti = scl_rnti_list[scl_res_rnti_idx*RNTI_W+:RNTI_W];
   assign scl_dci = scl_found && (type_reg[run_slot_reg] == JOB_DCI);
+
+  assign bp_aborted = aborted_reg[bp_run_slot_reg]
+                   || ((bp_first_error || (bp_res_status == ST_NOT_FOUND))
+                       && ring_aborting[bp_run_slot_reg]);
+  assign bp_status = bp_aborted ? ST_ABORTED : bp_res_status;
+  assign bp_found = bp_res_found && (bp_res_status == ST_OK) && !aborted_reg[bp_run_slot_reg];
+  assign bp_rnti_list = rnti_reg[bp_run_slot_reg];
+  assign bp_rnti = bp_rnti_list[bp_res_rnti_idx*RNTI_W+:RNTI_W];
+  assign bp_dci = bp_found && (type_reg[bp_run_slot_reg] == JOB_DCI);
 
   always @(*) begin
     scl_word = {RESULT_W{1'b0}};
@@ -576,17 +688,32 @@ module tmg_bsched (
     scl_word[Q_RNTI_IDX_LSB+:2] = scl_dci ? scl_res_rnti_idx : 2'd0;
     scl_word[Q_RNTI_LSB+:RNTI_W] = scl_dci ? scl_rnti : {RNTI_W{1'b0}};
     scl_word[Q_ENGINE_LSB+:2] = ENG_SCL;
-    scl_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = BPC_NOT_RUN;
+    scl_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[run_slot_reg];
+    scl_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[run_slot_reg];
     scl_word[Q_RETRIED_LSB] = retried_reg[run_slot_reg];
     scl_word[Q_METRIC_LSB+:PM_W] = scl_found ? scl_res_metric : {PM_W{1'b0}};
     scl_word[Q_PAYLOAD_LSB+:PAYLOAD_W] = scl_found ? scl_res_payload : {PAYLOAD_W{1'b0}};
+
+    bp_word = {RESULT_W{1'b0}};
+    bp_word[Q_RING_LSB] = ring_reg[bp_run_slot_reg];
+    bp_word[Q_ROB_LSB+:ROB_W] = rob_reg[bp_run_slot_reg];
+    bp_word[Q_STATUS_LSB+:STATUS_W] = bp_status;
+    bp_word[Q_FOUND_LSB] = bp_found;
+    bp_word[Q_RNTI_IDX_LSB+:2] = bp_dci ? bp_res_rnti_idx : 2'd0;
+    bp_word[Q_RNTI_LSB+:RNTI_W] = bp_dci ? bp_rnti : {RNTI_W{1'b0}};
+    bp_word[Q_ENGINE_LSB+:2] = ENG_BP;
+    bp_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_found ? bp_res_iters : bp_iters_reg[bp_run_slot_reg];
+    bp_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_found ? bp_res_class : bp_class_reg[bp_run_slot_reg];
+    bp_word[Q_RETRIED_LSB] = retried_reg[bp_run_slot_reg];
+    bp_word[Q_PAYLOAD_LSB+:PAYLOAD_W] = bp_found ? bp_res_payload : {PAYLOAD_W{1'b0}};
 
     ended_word = {RESULT_W{1'b0}};
     ended_word[Q_RING_LSB] = ring_reg[ended_slot];
     ended_word[Q_ROB_LSB+:ROB_W] = rob_reg[ended_slot];
     ended_word[Q_STATUS_LSB+:STATUS_W] = status_reg[ended_slot];
     ended_word[Q_ENGINE_LSB+:2] = ENG_NONE;
-    ended_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = BPC_NOT_RUN;
+    ended_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[ended_slot];
+    ended_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[ended_slot];
     ended_word[Q_RETRIED_LSB] = retried_reg[ended_slot];
   end
 
@@ -594,14 +721,16 @@ module tmg_bsched (
     if (!rst_n) begin
       res_valid_reg <= 1'b0;
     end else if (out_open) begin
-      res_valid_reg <= scl_take || ended_take;
+      res_valid_reg <= scl_take || bp_take || ended_take;
     end
   end
 
   always @(posedge clk) begin
-    if (scl_take) begin
+    if (out_open && scl_claim) begin
       res_data_reg <= scl_word;
-    end else if (ended_take) begin
+    end else if (out_open && bp_claim) begin
+      res_data_reg <= bp_word;
+    end else if (out_open) begin
       res_data_reg <= ended_word;
     end
   end
@@ -613,17 +742,18 @@ module tmg_bsched (
   // Slot state update
   // ===========================================================================
   // Events of one cycle meet here in a fixed order: intake, dispatch, done,
-  // commit, engine, abort, result and release. A done or an engine result
+  // commit, engines, abort, result and release. A done or an engine result
   // that arrives in the cycle the abort is first seen wins, so the job keeps
   // its own outcome.
   wire             rr_fire;
   wire             rr_error;
   reg  [SLOTS-1:0] release_mask;
+  reg  [SLOTS-1:0] in_engine;
 
-  assign rr_fire  = rr_done_valid && rr_done_ready;
+  assign rr_fire  = rr_done_valid;
   assign rr_error = rr_done_err[1];
 
-  // Status of a job that ends outside the engine
+  // Status of a job that ends outside the engines
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       status_load[slot]  = 1'b0;
@@ -644,10 +774,18 @@ module tmg_bsched (
     end
   end
 
+  // BP pass fields, cleared at intake and set by a miss
   always @(posedge clk) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (status_load[slot]) begin
         status_reg[slot] <= status_value[slot];
+      end
+      if (job_accept && free_first[slot]) begin
+        bp_iters_reg[slot] <= {BP_ITER_W{1'b0}};
+        bp_class_reg[slot] <= BPC_NOT_RUN;
+      end else if (bp_miss && bp_run_hot[slot]) begin
+        bp_iters_reg[slot] <= bp_res_iters;
+        bp_class_reg[slot] <= bp_res_class;
       end
     end
   end
@@ -656,6 +794,19 @@ module tmg_bsched (
     release_mask = busy_reg & sent_reg & ~fetch_reg;
     if (dispatch_valid_reg) begin
       release_mask[dispatch_slot_reg] = 1'b0;
+    end
+    in_engine = {SLOTS{1'b0}};
+    if (run_valid_reg) begin
+      in_engine = in_engine | run_hot;
+    end
+    if (offer_reg) begin
+      in_engine = in_engine | commit_hot;
+    end
+    if (bp_run_valid_reg) begin
+      in_engine = in_engine | bp_run_hot;
+    end
+    if (bp_offer_reg) begin
+      in_engine = in_engine | bp_commit_hot;
     end
   end
 
@@ -666,6 +817,7 @@ module tmg_bsched (
       fetch_reg    <= {SLOTS{1'b0}};
       filled_reg   <= {SLOTS{1'b0}};
       queued_reg   <= {SLOTS{1'b0}};
+      to_bp_reg    <= {SLOTS{1'b0}};
       ended_reg    <= {SLOTS{1'b0}};
       sent_reg     <= {SLOTS{1'b0}};
       aborted_reg  <= {SLOTS{1'b0}};
@@ -673,9 +825,9 @@ module tmg_bsched (
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
 
-        // Abort of jobs outside the engine
+        // Abort of jobs outside the engines
         if (busy_reg[slot] && ring_aborting[slot] && !sent_reg[slot]) begin
-          if ((run_valid_reg && run_hot[slot]) || (offer_reg && commit_hot[slot])) begin
+          if (in_engine[slot]) begin
             aborted_reg[slot] <= 1'b1;
           end else if (!ended_reg[slot]) begin
             ended_reg[slot]    <= 1'b1;
@@ -691,6 +843,7 @@ module tmg_bsched (
           fetch_reg[slot]    <= 1'b0;
           filled_reg[slot]   <= 1'b0;
           queued_reg[slot]   <= 1'b0;
+          to_bp_reg[slot]    <= job_data[J_BP_EN_LSB];
           ended_reg[slot]    <= 1'b0;
           sent_reg[slot]     <= 1'b0;
           aborted_reg[slot]  <= 1'b0;
@@ -718,18 +871,34 @@ module tmg_bsched (
           end
         end
 
-        // Commit
-        if (commit_fire && commit_choice[slot]) begin
+        // Commits
+        if ((commit_fire && commit_choice[slot]) || (bp_commit_fire && bp_commit_choice[slot])) begin
           queued_reg[slot] <= 1'b0;
         end
 
-        // Engine result: one retry through rate recovery after a store error
+        // SCL result: one retry through rate recovery after a store error or
+        // an expiry
         if (run_retry && run_hot[slot]) begin
           retried_reg[slot]  <= 1'b1;
           filled_reg[slot]   <= 1'b0;
           dispatch_reg[slot] <= 1'b1;
         end
         if (scl_take && run_hot[slot]) begin
+          ended_reg[slot] <= 1'b1;
+          sent_reg[slot]  <= 1'b1;
+        end
+
+        // BP result: retry as for SCL, a miss goes on to SCL
+        if (bp_retry && bp_run_hot[slot]) begin
+          retried_reg[slot]  <= 1'b1;
+          filled_reg[slot]   <= 1'b0;
+          dispatch_reg[slot] <= 1'b1;
+        end
+        if (bp_miss && bp_run_hot[slot]) begin
+          queued_reg[slot] <= 1'b1;
+          to_bp_reg[slot]  <= 1'b0;
+        end
+        if (bp_take && bp_run_hot[slot]) begin
           ended_reg[slot] <= 1'b1;
           sent_reg[slot]  <= 1'b1;
         end

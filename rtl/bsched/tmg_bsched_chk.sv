@@ -38,6 +38,18 @@ module tmg_bsched_chk (
     input wire         scl_res_ready,
     input wire [164:0] scl_res_payload,
     input wire         scl_abort_pulse,
+    input wire         scl_wdog_pulse,
+    input wire         bp_job_valid,
+    input wire         bp_job_ready,
+    input wire [  2:0] bp_job_slot,
+    input wire [ 98:0] bp_job_payload,
+    input wire         bp_res_valid,
+    input wire         bp_res_ready,
+    input wire [  7:0] bp_res_status,
+    input wire [155:0] bp_res_payload,
+    input wire         bp_abort_pulse,
+    input wire         bp_next_discard_pulse,
+    input wire         scl_next_discard_pulse,
     input wire [  7:0] alloc_one_hot,
     input wire [  7:0] release_mask,
     input wire         commit_fire,
@@ -45,12 +57,26 @@ module tmg_bsched_chk (
     input wire [  2:0] commit_slot,
     input wire [  7:0] hp_mask,
     input wire [  7:0] np_head,
-    input wire [  7:0] hp_ready
+    input wire [  7:0] hp_ready,
+    input wire         bp_commit_fire,
+    input wire [  7:0] bp_commit_choice,
+    input wire [  2:0] bp_commit_slot,
+    input wire [  7:0] bp_np_head,
+    input wire [  7:0] bp_hp_ready,
+    input wire         bp_miss,
+    input wire [  2:0] bp_run_slot,
+    input wire         scl_commit_valid,
+    input wire         bp_commit_valid
 );
 
   `include "tmg_defs.vh"
+  `include "tmg_chk.svh"
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
 
   localparam integer PASS_LIMIT = 8;
+  localparam integer STARTS_MAX = 2;
 
   // ===========================================================================
   // Shadow state
@@ -62,26 +88,50 @@ module tmg_bsched_chk (
   logic        cc_fire;
   logic        scl_job_fire;
   logic        scl_res_fire;
+  logic        bp_job_fire;
+  logic        bp_res_fire;
   logic [ 7:0] owned;
   logic [ 7:0] fetching;
   logic [ 7:0] filled;
-  logic [15:0] outstanding   [0:1];
+  logic [ 1:0] starts         [0:7];
+  logic [15:0] outstanding    [0:1];
   logic        cc_open;
-  logic        tables_ready;
-  logic [ 2:0] table_slot;
-  logic        engine_busy;
-  logic [ 3:0] passes        [0:7];
+  logic [ 1:0] cc_target;
+  logic [ 2:0] cc_slot;
+  logic        scl_tables;
+  logic [ 2:0] scl_table_slot;
+  logic        bp_tables;
+  logic [ 2:0] bp_table_slot;
+  logic        scl_busy;
+  logic [ 2:0] scl_slot;
+  logic        scl_expired;
+  logic        bp_busy;
+  logic [ 2:0] bp_slot;
+  logic [ 3:0] passes         [0:7];
   logic        job_ring;
   logic [ 3:0] job_rob;
   logic        res_ring;
   logic [ 3:0] res_rob;
+  logic [ 1:0] res_engine;
+  logic [ 2:0] res_class;
+  logic [ 7:0] res_status;
   logic        commit_hp;
+  logic        bp_commit_hp;
   logic [ 2:0] head_slot;
+  logic [ 2:0] bp_head_slot;
   logic [ 3:0] passes_now;
-  logic        slot_ring     [0:7];
-  logic [ 3:0] slot_rob      [0:7];
+  logic [ 3:0] bp_passes_now;
+  logic        slot_ring      [0:7];
+  logic [ 3:0] slot_rob       [0:7];
   logic [ 7:0] res_match;
   logic [ 7:0] offered;
+
+  function automatic logic [2:0] index_of(input logic [7:0] one_hot);
+    index_of = 3'd0;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (one_hot[bit_index]) index_of = index_of | 3'(bit_index);
+    end
+  endfunction
 
   assign job_fire = job_valid && job_ready;
   assign res_fire = res_valid && res_ready;
@@ -90,16 +140,21 @@ module tmg_bsched_chk (
   assign cc_fire = cc_req_valid && cc_req_ready;
   assign scl_job_fire = scl_job_valid && scl_job_ready;
   assign scl_res_fire = scl_res_valid && scl_res_ready;
+  assign bp_job_fire = bp_job_valid && bp_job_ready;
+  assign bp_res_fire = bp_res_valid && bp_res_ready;
   assign job_ring = job_data[J_RING_LSB];
   assign job_rob = job_data[J_ROB_LSB+:4];
   assign res_ring = res_data[Q_RING_LSB];
   assign res_rob = res_data[Q_ROB_LSB+:4];
+  assign res_engine = res_data[Q_ENGINE_LSB+:2];
+  assign res_class = res_data[Q_BP_CLASS_LSB+:3];
+  assign res_status = res_data[Q_STATUS_LSB+:8];
   assign commit_hp = (commit_choice & hp_mask) != 8'd0;
-  assign head_slot = (np_head[1] ? 3'd1 : 3'd0) | (np_head[2] ? 3'd2 : 3'd0)
-                   | (np_head[3] ? 3'd3 : 3'd0) | (np_head[4] ? 3'd4 : 3'd0)
-                   | (np_head[5] ? 3'd5 : 3'd0) | (np_head[6] ? 3'd6 : 3'd0)
-                   | (np_head[7] ? 3'd7 : 3'd0);
+  assign bp_commit_hp = (bp_commit_choice & hp_mask) != 8'd0;
+  assign head_slot = index_of(np_head);
+  assign bp_head_slot = index_of(bp_np_head);
   assign passes_now = passes[head_slot];
+  assign bp_passes_now = passes[bp_head_slot];
   assign offered = rr_start_valid ? (8'd1 << rr_start_slot) : 8'd0;
 
   // Slot of each job, read while the slot is owned
@@ -126,10 +181,14 @@ module tmg_bsched_chk (
       outstanding[0] <= '0;
       outstanding[1] <= '0;
       cc_open        <= 1'b0;
-      tables_ready   <= 1'b0;
-      engine_busy    <= 1'b0;
+      scl_tables     <= 1'b0;
+      bp_tables      <= 1'b0;
+      scl_busy       <= 1'b0;
+      scl_expired    <= 1'b0;
+      bp_busy        <= 1'b0;
       for (int slot = 0; slot < 8; slot++) begin
         passes[slot] <= '0;
+        starts[slot] <= '0;
       end
     end else begin
       owned <= (owned | (job_fire ? alloc_one_hot : 8'd0)) & ~release_mask;
@@ -147,26 +206,67 @@ module tmg_bsched_chk (
       if (res_fire) begin
         outstanding[res_ring][res_rob] <= 1'b0;
       end
+
+      // Tables
       if (cc_fire) begin
-        cc_open      <= 1'b1;
-        tables_ready <= 1'b0;
-        table_slot   <= commit_slot;
+        cc_open   <= 1'b1;
+        cc_target <= cc_req_payload[34:33];
+        cc_slot   <= (cc_req_payload[34:33] == CC_TARGET_BP) ? bp_commit_slot : commit_slot;
+        if (cc_req_payload[34:33] == CC_TARGET_BP) begin
+          bp_tables <= 1'b0;
+        end else begin
+          scl_tables <= 1'b0;
+        end
       end
       if (cc_done_pulse) begin
-        cc_open      <= 1'b0;
-        tables_ready <= 1'b1;
+        cc_open <= 1'b0;
+        if (cc_target == CC_TARGET_BP) begin
+          bp_tables     <= 1'b1;
+          bp_table_slot <= cc_slot;
+        end else begin
+          scl_tables     <= 1'b1;
+          scl_table_slot <= cc_slot;
+        end
       end
+      if (scl_job_fire || scl_next_discard_pulse) begin
+        scl_tables <= 1'b0;
+      end
+      if (bp_job_fire || bp_next_discard_pulse) begin
+        bp_tables <= 1'b0;
+      end
+
+      // Engines
       if (scl_job_fire) begin
-        tables_ready <= 1'b0;
-        engine_busy  <= 1'b1;
+        scl_busy    <= 1'b1;
+        scl_slot    <= scl_job_slot;
+        scl_expired <= 1'b0;
+      end
+      if (scl_wdog_pulse) begin
+        scl_expired <= 1'b1;
       end
       if (scl_res_fire) begin
-        engine_busy <= 1'b0;
+        scl_busy <= 1'b0;
       end
+      if (bp_job_fire) begin
+        bp_busy <= 1'b1;
+        bp_slot <= bp_job_slot;
+      end
+      if (bp_res_fire) begin
+        bp_busy <= 1'b0;
+      end
+
+      // Starts and passes of each job
       for (int slot = 0; slot < 8; slot++) begin
-        if (rr_start_fire && (rr_start_slot == 3'(slot))) begin
+        if (job_fire && alloc_one_hot[slot]) begin
+          starts[slot] <= '0;
+        end else if (rr_start_fire && (rr_start_slot == 3'(slot)) && (starts[slot] != 2'd3)) begin
+          starts[slot] <= starts[slot] + 2'd1;
+        end
+        if ((rr_start_fire && (rr_start_slot == 3'(slot)))
+            || (bp_miss && (bp_run_slot == 3'(slot)))) begin
           passes[slot] <= '0;
-        end else if (commit_fire && commit_hp && np_head[slot]) begin
+        end else if ((commit_fire && commit_hp && np_head[slot])
+                     || (bp_commit_fire && bp_commit_hp && bp_np_head[slot])) begin
           passes[slot] <= passes[slot] + 4'd1;
         end
       end
@@ -177,141 +277,204 @@ module tmg_bsched_chk (
   // Reset
   // ===========================================================================
   a_no_transfer_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !job_ready && !rr_done_ready && !scl_res_ready);
+  assert property (@(posedge clk) disable iff (!chk_reset_seen)
+      !rst_n |-> !job_ready && !rr_done_ready && !scl_res_ready && !bp_res_ready);
 
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
-      job_data
-  ));
+  assert property (@(posedge clk) job_valid && !job_ready |=> job_valid && $stable(job_data));
 
   a_res_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && !res_ready |=> res_valid && $stable(
-      res_data
-  ));
+  assert property (@(posedge clk) res_valid && !res_ready |=> res_valid && $stable(res_data));
 
   a_rr_start_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rr_start_valid && !rr_start_ready |=> rr_start_valid
-      && $stable(
+  assert property (@(posedge clk) rr_start_valid && !rr_start_ready |=> rr_start_valid && $stable(
       {rr_start_slot, rr_start_in_addr, rr_start_link, rr_start_link_addr,
                   rr_start_e, rr_start_log2n, rr_start_k}
   ));
 
   a_rr_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rr_done_valid && !rr_done_ready |=> rr_done_valid
-      && $stable(
+  assert property (@(posedge clk) rr_done_valid && !rr_done_ready |=> rr_done_valid && $stable(
       {rr_done_slot, rr_done_err, rr_done_all_zero}
   ));
 
   a_cc_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cc_req_valid && !cc_req_ready |=> cc_req_valid && $stable(
+  assert property (@(posedge clk) cc_req_valid && !cc_req_ready |=> cc_req_valid && $stable(
       cc_req_payload
   ));
 
   a_scl_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scl_job_valid && !scl_job_ready |=> scl_job_valid
-      && $stable(
+  assert property (@(posedge clk) scl_job_valid && !scl_job_ready |=> scl_job_valid && $stable(
       {scl_job_slot, scl_job_payload}
   ));
 
   a_scl_res_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scl_res_valid && !scl_res_ready |=> scl_res_valid && $stable(
+  assert property (@(posedge clk) scl_res_valid && !scl_res_ready |=> scl_res_valid && $stable(
       scl_res_payload
+  ));
+
+  a_bp_job_held :
+  assert property (@(posedge clk) bp_job_valid && !bp_job_ready |=> bp_job_valid && $stable(
+      {bp_job_slot, bp_job_payload}
+  ));
+
+  a_bp_res_held :
+  assert property (@(posedge clk) bp_res_valid && !bp_res_ready |=> bp_res_valid && $stable(
+      {bp_res_status, bp_res_payload}
   ));
 
   // ===========================================================================
   // Slot ownership
   // ===========================================================================
   a_alloc_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> ($countones(
+  assert property (@(posedge clk) job_fire |-> ($countones(
       alloc_one_hot
   ) == 1) && ((alloc_one_hot & owned) == 8'd0));
 
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) (release_mask & ~owned) == 8'd0);
+  assert property (@(posedge clk) (release_mask & ~owned) == 8'd0);
 
   a_rr_start_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rr_start_fire |-> owned[rr_start_slot] && !fetching[rr_start_slot]);
+  assert property (@(posedge clk) rr_start_fire |-> owned[rr_start_slot] && !fetching[rr_start_slot]);
 
   a_rr_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rr_done_fire |-> fetching[rr_done_slot]);
+  assert property (@(posedge clk) rr_done_fire |-> fetching[rr_done_slot]);
 
   a_release_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (release_mask & fetching) == 8'd0);
+  assert property (@(posedge clk) (release_mask & fetching) == 8'd0);
+
+  // A job is read from memory at most twice: once, and once more after a
+  // store error or an SCL expiry
+  a_retry_once :
+  assert property (@(posedge clk) rr_start_fire |-> starts[rr_start_slot] < 2'(STARTS_MAX));
 
   // ===========================================================================
   // Results
   // ===========================================================================
   a_job_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_fire |-> !outstanding[job_ring][job_rob]);
+  assert property (@(posedge clk) job_fire |-> !outstanding[job_ring][job_rob]);
 
   a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) res_fire |-> outstanding[res_ring][res_rob]);
+  assert property (@(posedge clk) res_fire |-> outstanding[res_ring][res_rob]);
 
   // A job reports only when no LLR read of it can follow, so a drained ring
   // has no read left in flight
   a_result_after_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      res_fire |-> (res_match & (fetching | offered)) == 8'd0);
+  assert property (@(posedge clk) res_fire |-> (res_match & (fetching | offered)) == 8'd0);
 
   a_rr_start_unreported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       rr_start_fire |-> outstanding[slot_ring[rr_start_slot]][slot_rob[rr_start_slot]]);
 
   a_result_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid |-> (res_data[Q_BP_CLASS_LSB+:3] == BPC_NOT_RUN)
-      && ((res_data[Q_ENGINE_LSB+:2] == ENG_NONE) || (res_data[Q_ENGINE_LSB+:2] == ENG_SCL))
-      && (!res_data[Q_FOUND_LSB] || (res_data[Q_STATUS_LSB+:8] == ST_OK))
+  assert property (@(posedge clk)
+      res_valid |-> (res_class <= BPC_WATCHDOG) && (res_engine != 2'd3)
+      && (!res_data[Q_FOUND_LSB] || (res_status == ST_OK))
       && !res_data[Q_FOLLOWER_LSB]);
 
+  // A BP record is resolved, or names no finished pass
+  a_result_bp_fields :
+  assert property (@(posedge clk)
+      res_valid && (res_engine == ENG_BP) |-> (res_data[Q_METRIC_LSB+:10] == 10'd0)
+      && ((res_status == ST_OK) ? (res_class == BPC_RESOLVED) : (res_class == BPC_NOT_RUN)));
+
+  a_result_watchdog_scl :
+  assert property (@(posedge clk)
+      res_valid && (res_status == ST_ERR_WATCHDOG) |-> (res_engine == ENG_SCL)
+      && res_data[Q_RETRIED_LSB]);
+
+  a_result_ecc_retried :
+  assert property (@(posedge clk) res_valid && (res_status == ST_ERR_ECC) |-> res_data[Q_RETRIED_LSB]);
+
   // ===========================================================================
-  // Code construction and engine
+  // Code construction and engines
   // ===========================================================================
   a_cc_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_fire |-> !cc_open);
+  assert property (@(posedge clk) cc_fire |-> !cc_open);
 
   a_cc_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_done_pulse |-> cc_open);
+  assert property (@(posedge clk) cc_done_pulse |-> cc_open);
 
-  // The engine is only started on the tables built for that very job
+  a_cc_target :
+  assert property (@(posedge clk)
+      cc_req_valid |-> (cc_req_payload[34:33] == CC_TARGET_SCL)
+      || (cc_req_payload[34:33] == CC_TARGET_BP));
+
+  // An engine is only started on the tables built for that very job
   a_scl_job_tables :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scl_job_fire |-> tables_ready && (scl_job_slot == table_slot) && filled[scl_job_slot]
-      && owned[scl_job_slot] && !engine_busy);
+  assert property (@(posedge clk)
+      scl_job_fire |-> scl_tables && (scl_job_slot == scl_table_slot) && filled[scl_job_slot]
+      && owned[scl_job_slot] && !scl_busy);
 
+  a_bp_job_tables :
+  assert property (@(posedge clk)
+      bp_job_fire |-> bp_tables && (bp_job_slot == bp_table_slot) && filled[bp_job_slot]
+      && owned[bp_job_slot] && !bp_busy);
+
+  a_scl_discard_full :
+  assert property (@(posedge clk) scl_next_discard_pulse |-> scl_tables && !scl_job_valid);
+
+  a_bp_discard_full :
+  assert property (@(posedge clk) bp_next_discard_pulse |-> bp_tables && !bp_job_valid);
+
+  // One result per accepted job, and none without one
   a_scl_res_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) scl_res_valid |-> engine_busy);
+  assert property (@(posedge clk) scl_res_valid |-> scl_busy);
 
-  a_abort_running :
-  assert property (@(posedge clk) disable iff (!rst_n) scl_abort_pulse |-> engine_busy);
+  a_bp_res_expected :
+  assert property (@(posedge clk) bp_res_valid |-> bp_busy);
+
+  a_scl_abort_running :
+  assert property (@(posedge clk) scl_abort_pulse |-> scl_busy);
+
+  a_bp_abort_running :
+  assert property (@(posedge clk) bp_abort_pulse |-> bp_busy);
+
+  // No slot in two engines, offered or running
+  a_slot_one_engine :
+  assert property (@(posedge clk) !(scl_busy && bp_busy && (scl_slot == bp_slot)));
+
+  a_bp_start_not_in_scl :
+  assert property (@(posedge clk) bp_job_fire |-> !(scl_busy && (scl_slot == bp_job_slot)));
+
+  a_scl_start_not_in_bp :
+  assert property (@(posedge clk) scl_job_fire |-> !(bp_busy && (bp_slot == scl_job_slot)));
+
+  a_commits_apart :
+  assert property (@(posedge clk)
+      !(scl_commit_valid && bp_commit_valid && (commit_slot == bp_commit_slot)));
+
+  // One watchdog expiry per SCL job, always with the abort pulse
+  a_wdog_once :
+  assert property (@(posedge clk) scl_wdog_pulse |-> scl_busy && !scl_expired && scl_abort_pulse);
 
   // ===========================================================================
   // Priority
   // ===========================================================================
   a_normal_passed_at_most_8 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       commit_fire && commit_hp && (np_head != 8'd0) |-> passes_now < 4'(PASS_LIMIT));
 
   a_high_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       commit_fire && !commit_hp && (passes_now < 4'(PASS_LIMIT)) |-> (hp_ready == 8'd0));
 
   a_commit_one :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> $countones(
-      commit_choice
-  ) == 1);
+  assert property (@(posedge clk) commit_fire |-> $countones(commit_choice) == 1);
+
+  a_bp_normal_passed_at_most_8 :
+  assert property (@(posedge clk)
+      bp_commit_fire && bp_commit_hp && (bp_np_head != 8'd0) |-> bp_passes_now < 4'(PASS_LIMIT));
+
+  a_bp_high_first :
+  assert property (@(posedge clk)
+      bp_commit_fire && !bp_commit_hp && (bp_passes_now < 4'(PASS_LIMIT))
+      |-> (bp_hp_ready == 8'd0));
+
+  a_bp_commit_one :
+  assert property (@(posedge clk) bp_commit_fire |-> $countones(bp_commit_choice) == 1);
 
 endmodule
 

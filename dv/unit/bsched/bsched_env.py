@@ -2,13 +2,15 @@
 # bsched_env.py : models around the scheduler and the expected results
 # ---------------------------------------------------------------------------
 """Cycle-stepped models of the command processor, rate recovery, code
-construction and the SCL engine around tmg_bsched.
+construction and the BP and SCL engines around tmg_bsched.
 
 Every input changes at a falling edge and every output is read in the
 read-only phase after it, so a handshake seen in cycle c happens at the
 rising edge that ends cycle c. The expected result of each job follows the
 scheduler's rules as the specification states them, from the outcomes the
-models chose, and never from the scheduler's own state.
+models chose, and never from the scheduler's own state. The one internal
+signal read is each engine's commit strobe, which only gives the cycle of a
+priority decision, so the models can tell which jobs were waiting then.
 """
 
 import random
@@ -28,14 +30,24 @@ ST_NOT_FOUND = 0x01
 ST_ERR_RD_SLVERR = 0x22
 ST_ERR_RD_DECERR = 0x23
 ST_ERR_ECC = 0x30
+ST_ERR_WATCHDOG = 0x31
 ST_ABORTED = 0x40
 ENG_NONE = 0
+ENG_BP = 1
 ENG_SCL = 2
+BPC_NOT_RUN = 0
+BPC_RESOLVED = 1
+BPC_CONVERGED = 2
+BPC_OSCILLATION = 3
+BPC_UNCONVERGED = 4
+BPC_WATCHDOG = 5
+CC_TARGET = {"scl": 0, "bp": 1}
 RESP_OKAY = 0
 RESP_SLVERR = 2
 RESP_DECERR = 3
 PASS_LIMIT = 8
 COMMIT_SLACK = 3
+NEVER = 1 << 40
 
 # Job bus fields (tmg_defs.vh J_*)
 J_FIELDS = {
@@ -76,9 +88,13 @@ class Pass:
     """What the models do with one trip of a job through rate recovery."""
 
     rr: str = "ok"            # ok, slverr, decerr, zero
-    scl: str = "ok"           # ok, notfound, ecc
+    bp: str = "miss"          # found, miss, ecc (jobs with BP_EN only)
+    scl: str = "ok"           # ok, notfound, ecc, hang
     rr_cycles: int = 20
+    bp_cycles: int = 30
     scl_cycles: int = 40
+    bp_iters: int = 0
+    bp_class: int = BPC_UNCONVERGED
     rnti_idx: int = 0
     metric: int = 0
     payload: int = 0
@@ -96,13 +112,23 @@ class Job:
     rntis: list
     link: int
     passes: list
+    bp_en: int = 0
+    term: int = 0
+    iter_cap: int = 1
+    scale: int = 1
     rob: int = -1
     accepted: int = -1
     slot: int = -1
     dispatches: list = field(default_factory=list)
+    stage: str = "scl"
+    in_queue: bool = False
     queued_since: int = -1
     committed: bool = False
-    engine_final: bool = False
+    engine_final: int = ENG_NONE
+    bp_iters: int = 0
+    bp_class: int = BPC_NOT_RUN
+    bp_starts: int = 0
+    scl_starts: int = 0
     natural: dict = None
     natural_cycle: int = -1
     abort_cycle: int = -1
@@ -112,6 +138,9 @@ class Job:
     rr_done_cycle: int = -1
     passes_sure: int = 0
     passes_maybe: int = 0
+
+    def __post_init__(self):
+        self.stage = "bp" if self.bp_en else "scl"
 
     @property
     def in_addr(self):
@@ -131,29 +160,37 @@ class Job:
             rnti |= value << (16 * index)
         return pack({
             "ring": self.ring, "rob": self.rob, "type": self.job_type, "log2n": self.log2n,
-            "k": self.k, "e": self.e, "list": self.list_log2, "bp_en": 0, "rnti_cnt": len(self.rntis),
-            "rnti": rnti, "link": self.link, "in_addr": self.in_addr, "link_addr": self.link_addr,
-            "index": self.number % 1024,
+            "k": self.k, "e": self.e, "list": self.list_log2, "bp_en": self.bp_en,
+            "bp_iter": self.iter_cap, "bp_scale": self.scale, "term": self.term,
+            "rnti_cnt": len(self.rntis), "rnti": rnti, "link": self.link,
+            "in_addr": self.in_addr, "link_addr": self.link_addr, "index": self.number % 1024,
         }, J_FIELDS)
+
+    def enter_queue(self, cycle):
+        self.in_queue = True
+        self.queued_since = cycle
+        self.committed = False
+        self.passes_sure = 0
+        self.passes_maybe = 0
 
     def ended_naturally(self, outcome, cycle):
         if self.natural is None:
             self.natural = outcome
             self.natural_cycle = cycle
 
+    def plain(self, status, engine=ENG_NONE):
+        """A result without a decode; the BP fields name a finished BP pass."""
+        return {"status": status, "found": 0, "rnti_idx": 0, "rnti": 0, "engine": engine,
+                "metric": 0, "payload": 0, "bp_iters": self.bp_iters, "bp_class": self.bp_class}
+
     def expected(self):
         aborted = self.abort_cycle >= 0 and (self.natural is None or self.natural_cycle > self.abort_cycle)
-        retried = 1 if self.pass_index > 0 else 0
-        if aborted:
-            return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "rnti": 0,
-                    "engine": ENG_SCL if self.engine_final else ENG_NONE, "retried": retried,
-                    "metric": 0, "payload": 0}
-        outcome = dict(self.natural)
-        outcome["retried"] = retried
+        outcome = dict(self.plain(ST_ABORTED, self.engine_final) if aborted else self.natural)
+        outcome["retried"] = 1 if self.pass_index > 0 else 0
         return outcome
 
 
-def random_pass(rng, job_type, rnti_count, weights=None):
+def random_pass(rng, job_type, rnti_count, weights=None, bp_weights=None):
     weights = weights or {"ok": 60, "notfound": 15, "ecc": 8, "slverr": 5, "decerr": 4, "zero": 8}
     kind = rng.choices(list(weights), list(weights.values()))[0]
     step = Pass(rr_cycles=rng.choice([3, 10, 40, 120, 260]), scl_cycles=rng.choice([2, 15, 60, 300]))
@@ -164,19 +201,60 @@ def random_pass(rng, job_type, rnti_count, weights=None):
     step.rnti_idx = rng.randrange(rnti_count) if job_type == JOB_DCI else 0
     step.metric = rng.randrange(1024)
     step.payload = rng.getrandbits(144)
+    bp_weights = bp_weights or {"found": 45, "miss": 45, "ecc": 10}
+    step.bp = rng.choices(list(bp_weights), list(bp_weights.values()))[0]
+    step.bp_cycles = rng.choice([1, 8, 50, 200])
+    if step.bp == "found":
+        step.bp_iters = rng.randint(1, 63)
+        step.bp_class = BPC_RESOLVED
+    else:
+        step.bp_class = rng.choice([BPC_NOT_RUN, BPC_CONVERGED, BPC_OSCILLATION, BPC_UNCONVERGED,
+                                    BPC_WATCHDOG])
+        step.bp_iters = 0 if step.bp_class == BPC_NOT_RUN else rng.randint(1, 63)
     return step
 
 
-def make_job(rng, number, ring, weights=None):
+def make_job(rng, number, ring, weights=None, bp_share=0.0, bp_weights=None):
     job_type = JOB_DCI if ring == RING_HP else JOB_PBCH
     log2n = rng.randint(6, 9)
     k = 56 if job_type == JOB_PBCH else rng.randint(36, min(164, 1 << log2n))
     rntis = [rng.getrandbits(16) for _ in range(rng.randint(1, 4))]
-    passes = [random_pass(rng, job_type, len(rntis), weights),
-              random_pass(rng, job_type, len(rntis), weights)]
+    passes = [random_pass(rng, job_type, len(rntis), weights, bp_weights),
+              random_pass(rng, job_type, len(rntis), weights, bp_weights)]
     return Job(number=number, ring=ring, job_type=job_type, log2n=log2n, k=k,
                e=1 + number % 8000, list_log2=rng.randint(0, 3), rntis=rntis,
-               link=rng.randint(0, 1) if ring == RING_HP else 0, passes=passes)
+               link=rng.randint(0, 1) if ring == RING_HP else 0, passes=passes,
+               bp_en=int(rng.random() < bp_share), term=rng.randint(0, 2),
+               iter_cap=rng.randint(1, 63), scale=rng.randint(1, 16))
+
+
+# ---------------------------------------------------------------------------
+# Engines
+# ---------------------------------------------------------------------------
+class Engine:
+    """Next table set, job and result of one engine."""
+
+    def __init__(self, name):
+        self.name = name
+        self.target = CC_TARGET[name]
+        self.reset()
+
+    def reset(self):
+        self.tables_for = None
+        self.next_written = False
+        self.next_free_low = 0
+        self.job = None
+        self.result = None
+        self.result_at = -1
+        self.aborted = False
+        self.expired = False
+        self.accepted_at = -1
+        self.decided = None
+        self.waiting = []
+
+    @property
+    def idle(self):
+        return self.job is None
 
 
 # ---------------------------------------------------------------------------
@@ -185,7 +263,7 @@ def make_job(rng, number, ring, weights=None):
 class Bench:
     def __init__(self, dut, seed, watchdog_cycles, res_ready_rate=0.8, job_rate=0.7,
                  rr_ready_rate=0.7, cc_ready_rate=0.6, next_free_rate=0.9, rr_depth=1,
-                 cc_latencies=(2, 8, 30, 120, 200)):
+                 cc_latencies=(2, 8, 30, 120, 200), wdog_scl=5000):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -197,8 +275,12 @@ class Bench:
         self.next_free_rate = next_free_rate
         self.rr_depth = rr_depth
         self.cc_latencies = cc_latencies
+        self.wdog_scl = wdog_scl
         self.pending = {RING_HP: [], RING_NP: []}
         self.offered_job = None
+        self.scl = Engine("scl")
+        self.bp = Engine("bp")
+        self.engines = {"scl": self.scl, "bp": self.bp}
         self.reset_state()
         self.abort_start = {RING_HP: -1, RING_NP: -1}
         self.completed = []
@@ -206,8 +288,11 @@ class Bench:
         self.dispatch_order = {RING_HP: [], RING_NP: []}
         self.commits = []
         self.retries = 0
-        self.abort_pulses = 0
-        self.most_passes = 0
+        self.abort_pulses = {"scl": 0, "bp": 0}
+        self.expiries = 0
+        self.most_passes = {"scl": 0, "bp": 0}
+        self.both_busy = 0
+        self.misses = 0
         self.reset_job = None
         self.reset_job_delay = -1
         self.reset_end = -1
@@ -223,16 +308,10 @@ class Bench:
         self.rr_active = []
         self.rr_done_offer = None
         self.cc_open = None
+        self.cc_engine = None
         self.cc_done_at = -1
-        self.cc_valid_since = -1
-        self.tables_for = None
-        self.next_written = False
-        self.discards = 0
-        self.next_free_low = 0
-        self.engine_job = None
-        self.engine_result_at = -1
-        self.engine_result = None
-        self.engine_aborted = False
+        for engine in self.engines.values():
+            engine.reset()
         self.abort = {RING_HP: False, RING_NP: False}
         if getattr(self, "offered_job", None) is not None:
             self.rob_free[self.offered_job.ring].remove(self.offered_job.rob)
@@ -256,7 +335,11 @@ class Bench:
         dut.cc_done_pulse.value = 0
         dut.scl_next_free.value = 1
         dut.scl_job_ready.value = 0
+        dut.bp_next_free.value = 1
+        dut.bp_job_ready.value = 0
+        dut.wdog_scl.value = self.wdog_scl
         self.drive_scl_result(None)
+        self.drive_bp_result(None)
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -274,6 +357,18 @@ class Bench:
         dut.scl_res_rnti_idx.value = result["rnti_idx"]
         dut.scl_res_metric.value = result["metric"]
         dut.scl_res_payload.value = result["payload"]
+
+    def drive_bp_result(self, result):
+        dut = self.dut
+        dut.bp_res_valid.value = 1 if result else 0
+        result = result or {"status": 0, "found": 0, "rnti_idx": 0, "iters": 0, "class": 0,
+                            "payload": 0}
+        dut.bp_res_status.value = result["status"]
+        dut.bp_res_found.value = result["found"]
+        dut.bp_res_rnti_idx.value = result["rnti_idx"]
+        dut.bp_res_iters.value = result["iters"]
+        dut.bp_res_class.value = result["class"]
+        dut.bp_res_payload.value = result["payload"]
 
     def set_abort(self, ring, level):
         if level and not self.abort[ring]:
@@ -318,6 +413,7 @@ class Bench:
         dut.res_ready.value = 1 if rng.random() < self.res_ready_rate else 0
         dut.abort_hp.value = int(self.abort[RING_HP])
         dut.abort_np.value = int(self.abort[RING_NP])
+        dut.wdog_scl.value = self.wdog_scl
 
         # Rate recovery
         dut.rr_start_ready.value = int(len(self.rr_active) < self.rr_depth
@@ -341,25 +437,39 @@ class Bench:
         pulse = self.cc_open is not None and self.cycle == self.cc_done_at
         dut.cc_done_pulse.value = int(pulse)
 
-        # SCL engine
-        if self.next_free_low:
-            self.next_free_low -= 1
-        elif rng.random() > self.next_free_rate:
-            self.next_free_low = rng.randint(1, 12)
-        # The engine's next set stays full from the table writes until a job
+        # Engines: the next set stays full from the table writes until a job
         # takes it or the scheduler discards it
-        dut.scl_next_free.value = int(self.next_free_low == 0 and not self.next_written)
-        idle = self.engine_job is None
-        dut.scl_job_ready.value = int(idle and rng.random() < 0.5)
-        if self.engine_job is not None and self.engine_result is None and self.cycle >= self.engine_result_at:
-            self.engine_result = self.engine_outcome()
-        self.drive_scl_result(self.engine_result)
+        for engine in self.engines.values():
+            if engine.next_free_low:
+                engine.next_free_low -= 1
+            elif rng.random() > self.next_free_rate:
+                engine.next_free_low = rng.randint(1, 12)
+            ready = int(engine.idle and rng.random() < 0.5)
+            free = int(engine.next_free_low == 0 and not engine.next_written)
+            getattr(dut, f"{engine.name}_next_free").value = free
+            getattr(dut, f"{engine.name}_job_ready").value = ready
+            if engine.job is not None and engine.result is None and self.cycle >= engine.result_at:
+                engine.result = self.engine_outcome(engine)
+        self.drive_scl_result(self.scl.result)
+        self.drive_bp_result(self.bp.result)
 
-    def engine_outcome(self):
-        job = self.engine_job
-        if self.engine_aborted:
-            return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
+    def engine_outcome(self, engine):
+        job = engine.job
         step = job.current
+        rng = self.rng
+        if engine.name == "bp":
+            junk = {"iters": rng.randint(0, 63), "class": rng.randint(0, 5)}
+            if engine.aborted:
+                return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "payload": 0, **junk}
+            if step.bp == "found":
+                return {"status": ST_OK, "found": 1, "rnti_idx": step.rnti_idx,
+                        "iters": step.bp_iters, "class": BPC_RESOLVED, "payload": step.payload}
+            if step.bp == "ecc":
+                return {"status": ST_ERR_ECC, "found": 0, "rnti_idx": 0, "payload": 0, **junk}
+            return {"status": ST_NOT_FOUND, "found": 0, "rnti_idx": 0, "iters": step.bp_iters,
+                    "class": step.bp_class, "payload": 0}
+        if engine.aborted:
+            return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
         if step.scl == "ok":
             return {"status": ST_OK, "found": 1, "rnti_idx": step.rnti_idx,
                     "metric": step.metric, "payload": step.payload}
@@ -373,15 +483,26 @@ class Bench:
         dut = self.dut
         value = lambda name: int(getattr(dut, name).value)
         if value("rst_n") == 0:
-            for ready in ("job_ready", "rr_done_ready", "scl_res_ready"):
+            for ready in ("job_ready", "rr_done_ready", "scl_res_ready", "bp_res_ready"):
                 assert value(ready) == 0, f"{ready} high in reset"
             if self.cycles_in_reset:
                 for valid in ("res_valid", "rr_start_valid", "cc_req_valid", "scl_job_valid",
-                              "scl_abort_pulse"):
+                              "scl_abort_pulse", "scl_wdog_pulse", "bp_job_valid",
+                              "bp_abort_pulse"):
                     assert value(valid) == 0, f"{valid} high in reset"
             self.cycles_in_reset += 1
             return
         cycle = self.cycle
+
+        # Priority decisions: the jobs waiting in each queue when the
+        # engine committed, checked when the job asks for its tables
+        for engine, strobe in ((self.scl, "commit_fire"), (self.bp, "bp_commit_fire")):
+            if value(strobe):
+                assert engine.decided is None, f"second {engine.name} commit before tables were asked"
+                engine.decided = cycle
+                engine.waiting = [job for job in self.outstanding.values()
+                                  if job.in_queue and job.stage == engine.name
+                                  and job.natural is None and job.abort_cycle < 0]
 
         # Job intake
         if self.offered_job and value("job_ready"):
@@ -409,15 +530,14 @@ class Bench:
                 assert value("rr_start_link_addr") == job.link_addr
             if job.dispatches:
                 assert job.slot == slot, "a retry moved to another slot"
+                assert job.pass_index == 1 and len(job.dispatches) == 1, (
+                    f"job {job.number} read from memory a third time")
             else:
                 self.dispatch_order[job.ring].append(job.number)
                 self.slot_uses[slot] += 1
             job.slot = slot
             job.dispatches.append(cycle)
-            job.committed = False
-            job.queued_since = cycle
-            job.passes_sure = 0
-            job.passes_maybe = 0
+            job.enter_queue(cycle)
             self.slot_job[slot] = job
             self.rr_active.append((slot, job, cycle + job.current.rr_cycles))
 
@@ -428,103 +548,190 @@ class Bench:
             job.rr_done_cycle = cycle
             if kind in ("slverr", "decerr"):
                 status = ST_ERR_RD_SLVERR if kind == "slverr" else ST_ERR_RD_DECERR
-                job.ended_naturally(self.plain(status), cycle)
+                job.ended_naturally(job.plain(status), cycle)
             elif kind == "zero":
-                job.ended_naturally(self.plain(ST_NOT_FOUND), cycle)
+                job.ended_naturally(job.plain(ST_NOT_FOUND), cycle)
             self.rr_done_offer = None
 
         # Code construction
-        if value("cc_req_valid"):
-            if self.cc_valid_since < 0:
-                self.cc_valid_since = cycle
-            if value("cc_req_ready"):
-                job = self.job_by_e(value("cc_req_e"))
-                assert value("cc_req_target") == 0, "tables for an engine other than SCL"
-                assert value("cc_req_type") == job.job_type
-                assert value("cc_req_log2n") == job.log2n and value("cc_req_k") == job.k
-                assert not self.next_written, "tables requested into a full next set"
-                self.commit(job, self.cc_valid_since - 1)
-                self.cc_open = job
-                self.cc_done_at = cycle + self.rng.choice(self.cc_latencies)
-                self.tables_for = None
-                self.cc_valid_since = -1
+        if value("cc_req_valid") and value("cc_req_ready"):
+            target = value("cc_req_target")
+            names = [name for name, engine in self.engines.items() if engine.target == target]
+            assert names, f"tables requested for target {target}"
+            engine = self.engines[names[0]]
+            job = self.job_by_e(value("cc_req_e"))
+            assert value("cc_req_type") == job.job_type
+            assert value("cc_req_log2n") == job.log2n and value("cc_req_k") == job.k
+            assert not engine.next_written, f"{engine.name} tables requested into a full next set"
+            assert self.cc_open is None, "second table request while a build is open"
+            assert engine.decided is not None, f"{engine.name} tables requested without a commit"
+            self.commit(job, engine.decided, engine.name, engine.waiting)
+            engine.decided = None
+            self.cc_open = job
+            self.cc_engine = engine
+            self.cc_done_at = cycle + self.rng.choice(self.cc_latencies)
+            engine.tables_for = None
         if value("cc_done_pulse"):
-            self.tables_for = self.cc_open
+            self.cc_engine.tables_for = self.cc_open
+            self.cc_engine.next_written = True
             self.cc_open = None
-            self.next_written = True
+            self.cc_engine = None
 
         # Discard of a cancelled job's tables
-        if value("scl_next_discard_pulse"):
-            assert self.next_written, "discard of an empty next set"
-            assert self.tables_for is not None, "discard without tables"
-            self.tables_for = None
-            self.next_written = False
-            self.discards += 1
+        for engine in self.engines.values():
+            if value(f"{engine.name}_next_discard_pulse"):
+                assert engine.next_written, f"discard of an empty {engine.name} next set"
+                assert engine.tables_for is not None, "discard without tables"
+                engine.tables_for = None
+                engine.next_written = False
 
-        # SCL job
-        if value("scl_job_valid") and value("scl_job_ready"):
-            slot = value("scl_job_slot")
-            job = self.slot_job[slot]
-            assert self.tables_for is job, f"job {job.number} started on tables of another job"
-            assert job.natural is None, f"job {job.number} started after it ended"
-            assert (job.rr_done_cycle >= job.dispatches[-1]), "started before its slot was full"
-            assert value("scl_job_k") == job.k and value("scl_job_log2n") == job.log2n
-            assert value("scl_job_type") == job.job_type
-            assert value("scl_job_list_log2") == job.list_log2
-            assert value("scl_job_rnti_cnt") == len(job.rntis)
-            rnti = value("scl_job_rnti")
-            for index, expected in enumerate(job.rntis):
-                assert (rnti >> (16 * index)) & 0xFFFF == expected
-            self.tables_for = None
-            self.next_written = False
-            self.engine_job = job
-            self.engine_aborted = False
-            self.engine_result = None
-            self.engine_result_at = cycle + job.current.scl_cycles
-            self.next_free_low = self.rng.randint(0, 3)
+        # Engine starts
+        for engine in self.engines.values():
+            if value(f"{engine.name}_job_valid") and value(f"{engine.name}_job_ready"):
+                self.start_job(engine, value, cycle)
 
-        if value("scl_abort_pulse"):
-            self.abort_pulses += 1
-            assert self.engine_job is not None and self.abort[self.engine_job.ring]
-            if self.engine_result is None:
-                self.engine_aborted = True
-                self.engine_result_at = min(self.engine_result_at, cycle + self.rng.randint(1, 4))
+        # Abort and watchdog pulses
+        self.check_watchdog(value, cycle)
+        for engine in self.engines.values():
+            if value(f"{engine.name}_abort_pulse"):
+                self.abort_pulses[engine.name] += 1
+                job = engine.job
+                assert job is not None, f"{engine.name} abort pulse with the engine idle"
+                expiry = engine.name == "scl" and value("scl_wdog_pulse")
+                assert self.abort[job.ring] or expiry, f"{engine.name} abort pulse without a cause"
+                assert not engine.aborted, f"second {engine.name} abort pulse for one job"
+                if engine.result is None:
+                    engine.aborted = True
+                    engine.result_at = min(engine.result_at, cycle + self.rng.randint(1, 4))
 
-        # SCL result
-        if self.engine_result is not None and value("scl_res_ready"):
-            job = self.engine_job
-            result = self.engine_result
-            abort_seen = self.abort[job.ring] or job.abort_cycle >= 0
-            if result["status"] == ST_ERR_ECC and job.pass_index == 0 and not abort_seen:
-                job.pass_index = 1
-                self.retries += 1
-            elif result["status"] == ST_ERR_ECC and job.pass_index == 0:
-                job.engine_final = True
-                outcome = self.plain(ST_ABORTED)
-                outcome["engine"] = ENG_SCL
-                job.ended_naturally(outcome, cycle)
-            else:
-                job.engine_final = True
-                status = ST_ERR_ECC if result["status"] == ST_ERR_ECC else result["status"]
-                found = status == ST_OK
-                dci = found and job.job_type == JOB_DCI
-                job.ended_naturally({
-                    "status": status, "found": int(found),
-                    "rnti_idx": result["rnti_idx"] if dci else 0,
-                    "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
-                    "engine": ENG_SCL, "metric": result["metric"] if found else 0,
-                    "payload": result["payload"] if found else 0}, cycle)
-            self.engine_job = None
-            self.engine_result = None
+        # Engine results
+        if self.scl.result is not None and value("scl_res_ready"):
+            self.take_scl(cycle)
+        if self.bp.result is not None and value("bp_res_ready"):
+            self.take_bp(cycle)
+        if self.scl.job is not None and self.bp.job is not None:
+            assert self.scl.job is not self.bp.job, "one job in both engines"
+            self.both_busy += 1
 
         # Results
         if value("res_valid") and value("res_ready"):
             offered = self.job_by_addr(value("rr_start_in_addr")) if value("rr_start_valid") else None
             self.take_result(unpack(value("res_data"), Q_FIELDS), cycle, offered)
 
-    def plain(self, status):
-        return {"status": status, "found": 0, "rnti_idx": 0, "rnti": 0, "engine": ENG_NONE,
-                "metric": 0, "payload": 0}
+    def start_job(self, engine, value, cycle):
+        name = engine.name
+        slot = value(f"{name}_job_slot")
+        job = self.slot_job[slot]
+        assert engine.tables_for is job, f"job {job.number} started on tables of another job"
+        assert job.natural is None, f"job {job.number} started after it ended"
+        assert job.rr_done_cycle >= job.dispatches[-1], "started before its slot was full"
+        assert job.stage == name, f"job {job.number} of stage {job.stage} started in {name}"
+        assert value(f"{name}_job_k") == job.k and value(f"{name}_job_log2n") == job.log2n
+        assert value(f"{name}_job_type") == job.job_type
+        assert value(f"{name}_job_rnti_cnt") == len(job.rntis)
+        rnti = value(f"{name}_job_rnti")
+        for index, expected in enumerate(job.rntis):
+            assert (rnti >> (16 * index)) & 0xFFFF == expected
+        if name == "scl":
+            assert value("scl_job_list_log2") == job.list_log2
+            job.scl_starts += 1
+        else:
+            assert value("bp_job_term") == job.term
+            assert value("bp_job_iter_cap") == job.iter_cap
+            assert value("bp_job_scale") == job.scale
+            job.bp_starts += 1
+        engine.tables_for = None
+        engine.next_written = False
+        engine.job = job
+        engine.aborted = False
+        engine.expired = False
+        engine.result = None
+        engine.accepted_at = cycle
+        step = job.current
+        if name == "bp":
+            engine.result_at = cycle + step.bp_cycles
+        else:
+            engine.result_at = NEVER if step.scl == "hang" else cycle + step.scl_cycles
+        engine.next_free_low = self.rng.randint(0, 3)
+
+    def check_watchdog(self, value, cycle):
+        """The SCL watchdog expires when the engine has held a job for
+        WDOG_SCL cycles without a result and without an abort; the pulse
+        follows one cycle later."""
+        engine = self.scl
+        pulse = value("scl_wdog_pulse")
+        due = False
+        if engine.job is not None and not engine.expired and not engine.aborted:
+            check = engine.accepted_at + 1 + self.wdog_scl
+            job = engine.job
+            abort_seen = job.abort_cycle >= 0 and job.abort_cycle <= check
+            due = cycle == check + 1 and engine.result_at > check and not abort_seen
+        assert pulse == int(due), f"SCL watchdog pulse {pulse}, expected {int(due)} at cycle {cycle}"
+        if pulse:
+            assert value("scl_abort_pulse"), "watchdog expiry without the abort pulse"
+            engine.expired = True
+            self.expiries += 1
+
+    def take_scl(self, cycle):
+        engine = self.scl
+        job = engine.job
+        result = engine.result
+        abort_seen = self.abort[job.ring] or job.abort_cycle >= 0
+        first = (result["status"] == ST_ERR_ECC or engine.expired) and job.pass_index == 0
+        if first and not abort_seen:
+            job.pass_index = 1
+            self.retries += 1
+        elif first:
+            job.engine_final = ENG_SCL
+            job.ended_naturally(job.plain(ST_ABORTED, ENG_SCL), cycle)
+        else:
+            job.engine_final = ENG_SCL
+            status = ST_ERR_WATCHDOG if engine.expired else result["status"]
+            found = status == ST_OK
+            dci = found and job.job_type == JOB_DCI
+            outcome = job.plain(status, ENG_SCL)
+            outcome.update({
+                "found": int(found), "rnti_idx": result["rnti_idx"] if dci else 0,
+                "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
+                "metric": result["metric"] if found else 0,
+                "payload": result["payload"] if found else 0})
+            job.ended_naturally(outcome, cycle)
+        engine.job = None
+        engine.result = None
+
+    def take_bp(self, cycle):
+        engine = self.bp
+        job = engine.job
+        result = engine.result
+        status = result["status"]
+        abort_seen = self.abort[job.ring] or job.abort_cycle >= 0
+        first = status == ST_ERR_ECC and job.pass_index == 0
+        if first and not abort_seen:
+            job.pass_index = 1
+            self.retries += 1
+        elif status == ST_NOT_FOUND and not abort_seen:
+            job.bp_iters = result["iters"]
+            job.bp_class = result["class"]
+            job.stage = "scl"
+            job.enter_queue(cycle)
+            self.misses += 1
+        elif first or status == ST_NOT_FOUND:
+            job.engine_final = ENG_BP
+            job.ended_naturally(job.plain(ST_ABORTED, ENG_BP), cycle)
+        else:
+            job.engine_final = ENG_BP
+            found = status == ST_OK
+            dci = found and job.job_type == JOB_DCI
+            outcome = job.plain(status, ENG_BP)
+            if found:
+                outcome.update({
+                    "found": 1, "rnti_idx": result["rnti_idx"] if dci else 0,
+                    "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
+                    "payload": result["payload"], "bp_iters": result["iters"],
+                    "bp_class": BPC_RESOLVED})
+            job.ended_naturally(outcome, cycle)
+        engine.job = None
+        engine.result = None
 
     def job_by_addr(self, address):
         assert address in self.jobs, f"rate recovery started for unknown buffer {address:#x}"
@@ -537,23 +744,25 @@ class Bench:
         raise AssertionError(f"tables requested for unknown job (E = {e})")
 
     # ---------------------------------------------------------------- checks
-    def commit(self, job, decided):
-        """Queue order and priority at commit.
+    def commit(self, job, decided, engine, candidates):
+        """Queue order and priority at commit, per engine.
 
-        A job that entered its queue within COMMIT_SLACK cycles of the decision
+        The candidates are the jobs that waited in the engine's queue when it
+        committed. A job that entered its queue within COMMIT_SLACK cycles of the decision
         may or may not have been seen by it, so each normal job keeps two pass
         counts since it entered its queue: the high-priority commits that
         surely passed it at the head, which must never exceed 8, and those that
         may have, below 8 of which it must not jump a waiting high-priority job.
         """
-        assert not job.committed, f"job {job.number} committed twice in one pass"
+        assert job.stage == engine, f"job {job.number} of stage {job.stage} committed to {engine}"
+        assert job.in_queue and not job.committed, f"job {job.number} committed twice in one pass"
         job.committed = True
-        self.commits.append((job.ring, job.number, decided))
+        job.in_queue = False
+        self.commits.append((job.ring, job.number, decided, engine))
 
         def waiting(ring, slack):
-            return sorted((other for other in self.outstanding.values()
-                           if other.ring == ring and other is not job and not other.committed
-                           and other.dispatches and other.natural is None and other.abort_cycle < 0
+            return sorted((other for other in candidates
+                           if other.ring == ring and other is not job
                            and other.queued_since <= decided - slack),
                           key=lambda other: other.accepted)
 
@@ -571,12 +780,14 @@ class Bench:
             if normal_sure and normal_maybe[0] is normal_sure[0]:
                 head = normal_sure[0]
                 head.passes_sure += 1
-                self.most_passes = max(self.most_passes, head.passes_sure)
+                self.most_passes[engine] = max(self.most_passes[engine], head.passes_sure)
                 assert head.passes_sure <= PASS_LIMIT, (
-                    f"normal job {head.number} passed by {head.passes_sure} high-priority commits")
+                    f"normal job {head.number} passed by {head.passes_sure} high-priority "
+                    f"{engine} commits")
         elif high_sure and job.passes_maybe < PASS_LIMIT:
-            raise AssertionError(f"normal job {job.number} committed ahead of high-priority "
-                                 f"job {high_sure[0].number} after {job.passes_maybe} passes")
+            raise AssertionError(f"normal job {job.number} committed to {engine} ahead of "
+                                 f"high-priority job {high_sure[0].number} after "
+                                 f"{job.passes_maybe} passes")
 
     def take_result(self, result, cycle, offered=None):
         key = (result["ring"], result["rob"])
@@ -587,13 +798,15 @@ class Bench:
                             if entry is not None and entry[1] is job]
         assert not in_rate_recovery, f"job {job.number} reported while in rate recovery"
         assert offered is not job, f"job {job.number} reported while offered to rate recovery"
+        assert job is not self.scl.job and job is not self.bp.job, (
+            f"job {job.number} reported while in an engine")
         expected = job.expected()
         assert job.natural is not None or job.abort_cycle >= 0, f"job {job.number} result out of nothing"
         for name, value in expected.items():
             assert result[name] == value, (
                 f"job {job.number} ring {job.ring}: {name} is {result[name]:#x}, expected {value:#x} "
                 f"(result {result}, natural {job.natural} at {job.natural_cycle}, abort {job.abort_cycle})")
-        for name in ("follower", "bp_iters", "bp_class", "leader"):
+        for name in ("follower", "leader"):
             assert result[name] == 0, f"{name} is {result[name]}"
         job.result = result
         job.result_cycle = cycle
@@ -609,7 +822,13 @@ class Bench:
     async def step(self):
         await FallingEdge(self.dut.clk)
         self.cycle += 1
-        assert self.cycle <= self.watchdog_cycles, f"cycle watchdog at {self.cycle} cycles"
+        if self.cycle > self.watchdog_cycles:
+            for job in self.outstanding.values():
+                self.dut._log.error("waiting: job %d ring %d stage %s queued %s committed %s "
+                                    "slot %d dispatches %s natural %s abort %d", job.number,
+                                    job.ring, job.stage, job.in_queue, job.committed, job.slot,
+                                    job.dispatches, job.natural, job.abort_cycle)
+            raise AssertionError(f"cycle watchdog at {self.cycle} cycles")
         self.drive()
         await ReadOnly()
         self.sample()
@@ -631,11 +850,11 @@ class Bench:
 # ---------------------------------------------------------------------------
 # Job sets
 # ---------------------------------------------------------------------------
-def add_jobs(bench, rng, count, hp_share=0.6, weights=None, first=0):
+def add_jobs(bench, rng, count, hp_share=0.6, weights=None, first=0, bp_share=0.0, bp_weights=None):
     jobs = []
     for number in range(first, first + count):
         ring = RING_HP if rng.random() < hp_share else RING_NP
-        job = make_job(rng, number, ring, weights)
+        job = make_job(rng, number, ring, weights, bp_share, bp_weights)
         bench.add(job)
         jobs.append(job)
     return jobs

@@ -46,10 +46,10 @@ async def test_priority_bound(dut):
     await bench.run()
     assert len(bench.completed) == 200
     bench.check_dispatch_order()
-    normal = [number for ring, number, _ in bench.commits if ring == RING_NP]
+    normal = [number for ring, number, _, _ in bench.commits if ring == RING_NP]
     assert len(normal) == 20
-    assert bench.most_passes == 8, f"most passes {bench.most_passes}, the bound was not reached"
-    dut._log.info("most passes %d", bench.most_passes)
+    assert bench.most_passes["scl"] == 8, f"most passes {bench.most_passes}, the bound was not reached"
+    dut._log.info("most passes %s", bench.most_passes)
 
 
 @cocotb.test()
@@ -129,9 +129,9 @@ async def test_abort_with_result_waiting(dut):
             bench.add(job)
         bench.res_ready_rate = 0.0
         # a result still offered after a step found the output full
-        while bench.engine_result is None:
+        while bench.scl.result is None:
             await bench.step()
-        waiting = bench.engine_job
+        waiting = bench.scl.job
         for _ in range(rng.randint(1, 5)):
             await bench.step()
         bench.set_abort(RING_HP, True)

@@ -34,9 +34,9 @@ async def test_abort(dut):
     in_engine = [job for job in aborted if job.result["engine"] == 2]
     assert len(bench.completed) == 400
     assert len(aborted) >= 40, f"{len(aborted)} aborted"
-    assert bench.abort_pulses >= 5 and len(in_engine) >= 5
+    assert bench.abort_pulses["scl"] >= 5 and len(in_engine) >= 5
     dut._log.info("%d aborted, %d of them in the engine, %d pulses", len(aborted),
-                  len(in_engine), bench.abort_pulses)
+                  len(in_engine), bench.abort_pulses["scl"])
 
 
 @cocotb.test()

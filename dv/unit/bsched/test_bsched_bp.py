@@ -1,0 +1,308 @@
+# ---------------------------------------------------------------------------
+# test_bsched_bp.py : scheduler with the BP pass and the SCL watchdog
+# ---------------------------------------------------------------------------
+
+import random
+
+import cocotb
+
+from bsched_env import (BPC_NOT_RUN, BPC_RESOLVED, BPC_WATCHDOG, ENG_BP, ENG_NONE, ENG_SCL,
+                        RING_HP, RING_NP, ST_ABORTED, ST_ERR_ECC, ST_ERR_WATCHDOG, ST_NOT_FOUND,
+                        ST_OK, Bench, add_jobs, make_job, statuses)
+
+
+def bp_jobs(bench, rng, count, first=0, np_every=3, bp_weights=None, weights=None):
+    jobs = []
+    for number in range(first, first + count):
+        ring = RING_NP if number % np_every == 0 else RING_HP
+        job = make_job(rng, number, ring, weights or {"ok": 70, "notfound": 30}, bp_share=1.0,
+                       bp_weights=bp_weights)
+        bench.add(job)
+        jobs.append(job)
+    return jobs
+
+
+@cocotb.test()
+async def test_bp_found(dut):
+    """BP resolves every job: ENGINE BP, class resolved, metric 0, SCL never used."""
+    bench = Bench(dut, seed=11, watchdog_cycles=60000)
+    await bench.start()
+    rng = random.Random(11)
+    jobs = bp_jobs(bench, rng, 100, bp_weights={"found": 1})
+    await bench.run()
+    assert len(bench.completed) == 100
+    bench.check_dispatch_order()
+    for job in jobs:
+        result = job.result
+        assert result["status"] == ST_OK and result["found"] == 1 and result["engine"] == ENG_BP
+        assert result["bp_class"] == BPC_RESOLVED and result["metric"] == 0
+        assert result["bp_iters"] == job.passes[0].bp_iters and result["payload"] == job.passes[0].payload
+        assert job.bp_starts == 1 and job.scl_starts == 0
+    assert all(target == "bp" for *_, target in bench.commits)
+
+
+@cocotb.test()
+async def test_bp_miss_to_scl(dut):
+    """Every BP class of a miss goes on to SCL in the same slot and is reported with it."""
+    bench = Bench(dut, seed=12, watchdog_cycles=80000)
+    await bench.start()
+    rng = random.Random(12)
+    jobs = bp_jobs(bench, rng, 120, bp_weights={"miss": 1})
+    await bench.run()
+    assert len(bench.completed) == 120
+    classes = set()
+    for job in jobs:
+        result = job.result
+        assert result["engine"] == ENG_SCL and result["status"] in (ST_OK, ST_NOT_FOUND)
+        assert result["bp_class"] == job.passes[0].bp_class
+        assert result["bp_iters"] == job.passes[0].bp_iters
+        assert len(job.dispatches) == 1 and job.bp_starts == 1 and job.scl_starts == 1
+        classes.add(result["bp_class"])
+    assert classes == {BPC_NOT_RUN, 2, 3, 4, BPC_WATCHDOG}, f"classes seen {classes}"
+    assert bench.misses == 120
+
+
+@cocotb.test()
+async def test_bp_ecc_retry(dut):
+    """A BP store error is retried from memory and goes back to BP; a second one
+    ends the job with ERR_ECC, and so does a later SCL store error."""
+    bench = Bench(dut, seed=13, watchdog_cycles=80000)
+    await bench.start()
+    rng = random.Random(13)
+    jobs = bp_jobs(bench, rng, 80, weights={"ok": 1})
+    for job in jobs:
+        kind = job.number % 4
+        job.passes[0].bp = "ecc"
+        job.passes[1].bp = ("found", "ecc", "miss", "miss")[kind]
+        job.passes[1].scl = ("ok", "ok", "ok", "ecc")[kind]
+    await bench.run()
+    assert bench.retries == 80
+    for job in jobs:
+        kind = job.number % 4
+        result = job.result
+        assert result["retried"] == 1 and len(job.dispatches) == 2 and job.bp_starts == 2
+        expected = ((ST_OK, ENG_BP), (ST_ERR_ECC, ENG_BP), (ST_OK, ENG_SCL), (ST_ERR_ECC, ENG_SCL))[kind]
+        assert (result["status"], result["engine"]) == expected, f"job {job.number}: {result}"
+        if kind == 1:
+            assert result["bp_class"] == BPC_NOT_RUN and result["bp_iters"] == 0
+
+
+@cocotb.test()
+async def test_scl_watchdog_retry(dut):
+    """An SCL expiry is retried once from memory, and the retry decodes."""
+    bench = Bench(dut, seed=14, watchdog_cycles=80000, wdog_scl=150)
+    await bench.start()
+    rng = random.Random(14)
+    jobs = add_jobs(bench, rng, 60, weights={"ok": 1}, bp_share=0.5, bp_weights={"miss": 1})
+    for job in jobs:
+        job.passes[0].scl = "hang"
+        job.passes[1].scl_cycles = rng.choice([5, 60, 140])
+    await bench.run()
+    assert bench.expiries == 60 and bench.retries == 60
+    for job in jobs:
+        assert job.result["status"] == ST_OK and job.result["retried"] == 1
+        assert job.result["engine"] == ENG_SCL and job.scl_starts == 2 and len(job.dispatches) == 2
+        assert job.bp_starts == job.bp_en, "a retry after an SCL expiry went back to BP"
+
+
+@cocotb.test()
+async def test_scl_double_expiry(dut):
+    """A second expiry ends the job with ERR_WATCHDOG; a result one cycle inside
+    the limit is kept and one cycle past it expires."""
+    bench = Bench(dut, seed=15, watchdog_cycles=80000, wdog_scl=100)
+    await bench.start()
+    rng = random.Random(15)
+    jobs = add_jobs(bench, rng, 60, weights={"ok": 1}, bp_share=0.5, bp_weights={"miss": 1})
+    for job in jobs:
+        kind = job.number % 3
+        job.passes[0].scl = "hang"
+        job.passes[1].scl = "hang"
+        if kind:
+            # the result is valid wdog + 1 cycles after the start at the earliest
+            job.passes[0].scl = "ok"
+            job.passes[0].scl_cycles = 101 if kind == 1 else 102
+    await bench.run()
+    for job in jobs:
+        kind = job.number % 3
+        result = job.result
+        if kind == 1:
+            assert result["status"] == ST_OK and result["retried"] == 0, f"job {job.number}: {result}"
+        else:
+            assert result["status"] == ST_ERR_WATCHDOG and result["retried"] == 1, (
+                f"job {job.number}: {result}")
+            assert result["engine"] == ENG_SCL and result["found"] == 0
+    assert bench.expiries == 20 * 2 + 20 * 2
+
+
+@cocotb.test()
+async def test_watchdog_limit_zero(dut):
+    """A limit of 0 expires every SCL job at once."""
+    bench = Bench(dut, seed=16, watchdog_cycles=40000, wdog_scl=0)
+    await bench.start()
+    rng = random.Random(16)
+    jobs = add_jobs(bench, rng, 30, weights={"ok": 1})
+    await bench.run()
+    assert statuses(jobs) == {ST_ERR_WATCHDOG: 30}
+    assert bench.expiries == 60
+
+
+@cocotb.test()
+async def test_ecc_then_expiry(dut):
+    """One retry per job, whatever caused it: a store error then an expiry ends
+    with ERR_WATCHDOG, an expiry then a store error with ERR_ECC."""
+    bench = Bench(dut, seed=17, watchdog_cycles=80000, wdog_scl=120)
+    await bench.start()
+    rng = random.Random(17)
+    jobs = bp_jobs(bench, rng, 60, weights={"ok": 1}, bp_weights={"miss": 1})
+    for job in jobs:
+        kind = job.number % 3
+        if kind == 0:
+            job.passes[0].bp = "ecc"
+            job.passes[1].scl = "hang"
+        elif kind == 1:
+            job.passes[0].scl = "ecc"
+            job.passes[1].scl = "hang"
+        else:
+            job.passes[0].scl = "hang"
+            job.passes[1].scl = "ecc"
+        # every result that is not a hang comes well inside the limit
+        for step in job.passes:
+            step.scl_cycles = 20
+    await bench.run()
+    for job in jobs:
+        kind = job.number % 3
+        result = job.result
+        assert result["retried"] == 1 and len(job.dispatches) == 2
+        assert result["status"] == (ST_ERR_WATCHDOG, ST_ERR_WATCHDOG, ST_ERR_ECC)[kind], (
+            f"job {job.number}: {result}")
+        assert result["engine"] == ENG_SCL
+        assert result["bp_class"] == job.passes[1 if kind == 0 else 0].bp_class
+
+
+@cocotb.test()
+async def test_bp_scl_concurrency(dut):
+    """BP and SCL hold different jobs at once."""
+    bench = Bench(dut, seed=18, watchdog_cycles=120000, rr_depth=2, rr_ready_rate=1.0,
+                  cc_latencies=(4, 10), res_ready_rate=1.0)
+    await bench.start()
+    rng = random.Random(18)
+    jobs = bp_jobs(bench, rng, 120, bp_weights={"miss": 70, "found": 30})
+    for job in jobs:
+        for step in job.passes:
+            step.rr_cycles = 10
+            step.bp_cycles = 80
+            step.scl_cycles = 80
+    await bench.run()
+    assert len(bench.completed) == 120
+    assert bench.both_busy > 2000, f"both engines busy for {bench.both_busy} cycles"
+    dut._log.info("both engines busy for %d cycles", bench.both_busy)
+
+
+@cocotb.test()
+async def test_priority_bound_bp(dut):
+    """A flood of high-priority jobs passes a waiting normal job at most 8 times
+    at the BP commit, and at the SCL commit after BP misses."""
+    bench = Bench(dut, seed=19, watchdog_cycles=200000, rr_ready_rate=1.0, rr_depth=2,
+                  cc_ready_rate=1.0, job_rate=1.0, res_ready_rate=1.0, cc_latencies=(2,))
+    await bench.start()
+    rng = random.Random(19)
+    jobs = []
+    for number in range(240):
+        ring = RING_NP if number % 10 == 3 else RING_HP
+        job = make_job(rng, number, ring, {"ok": 100}, bp_share=1.0,
+                       bp_weights={"miss": 1} if number >= 120 else {"found": 1})
+        # BP misses feed SCL faster than it decodes, so its queue stays full
+        for step in job.passes:
+            step.rr_cycles = 2
+            step.bp_cycles = 30 if number < 120 else 3
+            step.scl_cycles = 60
+        bench.add(job)
+        jobs.append(job)
+    await bench.run()
+    assert len(bench.completed) == 240
+    bench.check_dispatch_order()
+    assert bench.most_passes["bp"] == 8, f"most passes {bench.most_passes}"
+    assert bench.most_passes["scl"] == 8, f"most passes {bench.most_passes}"
+    dut._log.info("most passes %s", bench.most_passes)
+
+
+@cocotb.test()
+async def test_abort_bp(dut):
+    """Abort with one job in BP and others waiting for SCL after a BP miss."""
+    bench = Bench(dut, seed=20, watchdog_cycles=120000, res_ready_rate=1.0)
+    await bench.start()
+    rng = random.Random(20)
+    in_bp = []
+    after_miss = []
+    for trial in range(8):
+        first = 100 * trial
+        ring = RING_HP if trial % 2 == 0 else RING_NP
+        count = 6 if ring == RING_HP else 4
+        jobs = [make_job(rng, first + index, ring, {"ok": 1}, bp_share=1.0,
+                         bp_weights={"miss": 1}) for index in range(count)]
+        for job in jobs:
+            for step in job.passes:
+                step.rr_cycles = 5
+                step.bp_cycles = 60
+                step.scl_cycles = 400
+            bench.add(job)
+
+        # a job in BP while another waits for SCL after its miss
+        def ready():
+            queued = [job for job in jobs if job.stage == "scl" and job.in_queue and job.natural is None]
+            return bench.bp.job in jobs and queued
+        while not ready():
+            await bench.step()
+        for _ in range(rng.randint(0, 5)):
+            await bench.step()
+        bench.set_abort(ring, True)
+        while any(job.ring == ring for job in bench.outstanding.values()):
+            await bench.step()
+        bench.set_abort(ring, False)
+        await bench.run()
+        for job in jobs:
+            result = job.result
+            if result["status"] != ST_ABORTED:
+                continue
+            if result["engine"] == ENG_BP:
+                in_bp.append(job)
+                assert result["bp_class"] == BPC_NOT_RUN and result["bp_iters"] == 0
+            elif result["engine"] == ENG_NONE and job.bp_class != BPC_NOT_RUN:
+                after_miss.append(job)
+                assert result["bp_class"] == job.passes[0].bp_class
+    assert len(in_bp) >= 6 and len(after_miss) >= 6, f"{len(in_bp)} in BP, {len(after_miss)} after a miss"
+    assert bench.abort_pulses["bp"] >= 6
+    dut._log.info("%d aborted in BP, %d after a miss, %d BP abort pulses", len(in_bp),
+                  len(after_miss), bench.abort_pulses["bp"])
+
+
+@cocotb.test()
+async def test_abort_with_bp_result_waiting(dut):
+    """Abort while BP holds a resolved result that the full output cannot take."""
+    bench = Bench(dut, seed=23, watchdog_cycles=60000)
+    await bench.start()
+    rng = random.Random(23)
+    for trial in range(6):
+        first = 100 * trial
+        jobs = [make_job(rng, first + index, RING_HP, {"ok": 1}, bp_share=1.0,
+                         bp_weights={"found": 1}) for index in range(6)]
+        for job in jobs:
+            bench.add(job)
+        bench.res_ready_rate = 0.0
+        # a result still offered after a step found the output full
+        while bench.bp.result is None:
+            await bench.step()
+        waiting = bench.bp.job
+        for _ in range(rng.randint(1, 5)):
+            await bench.step()
+        bench.set_abort(RING_HP, True)
+        for _ in range(rng.randint(2, 30)):
+            await bench.step()
+        bench.res_ready_rate = 1.0
+        while any(job.ring == RING_HP for job in bench.outstanding.values()):
+            await bench.step()
+        bench.set_abort(RING_HP, False)
+        await bench.run()
+        result = waiting.result
+        assert result["status"] == ST_ABORTED and result["found"] == 0 and result["payload"] == 0
+        assert result["engine"] == ENG_BP and result["bp_class"] == BPC_NOT_RUN
