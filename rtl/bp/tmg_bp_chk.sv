@@ -1,0 +1,239 @@
+// ---------------------------------------------------------------------------
+// tmg_bp_chk.sv : bound assertions of the BP engine control
+// ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
+module tmg_bp_chk #(
+    parameter int PAYLOAD   = 144,
+    parameter int ABORT_MAX = 64
+) (
+    input logic               clk,
+    input logic               rst_n,
+    // ports
+    input logic               tbl_valid,
+    input logic               job_valid,
+    input logic               job_ready,
+    input logic [      141:0] job_fields,
+    input logic [        5:0] job_iter_cap,
+    input logic               ld_req_valid,
+    input logic               ld_req_ready,
+    input logic [        7:0] ld_req_fields,
+    input logic               ld_rsp_valid,
+    input logic               res_valid,
+    input logic               res_ready,
+    input logic [        7:0] res_status,
+    input logic               res_found,
+    input logic [        1:0] res_rnti_idx,
+    input logic [        5:0] res_iters,
+    input logic [        2:0] res_class,
+    input logic [PAYLOAD-1:0] res_payload,
+    input logic               abort_pulse,
+    input logic               internal_err_pulse,
+    input logic               wdog_pulse,
+    input logic               busy,
+    input logic               trace_valid,
+    input logic [        5:0] trace_iter,
+    // internal state
+    input logic [        5:0] request_count,
+    input logic [        5:0] response_count,
+    input logic               iter_taken,
+    input logic [        3:0] chunks,
+    input logic               core_busy
+);
+
+  `TMG_CHK_ARMED(clk, rst_n)
+  default disable iff (!chk_armed);
+
+  localparam logic [7:0] ST_OK = 8'h00;
+  localparam logic [7:0] ST_NOT_FOUND = 8'h01;
+  localparam logic [7:0] ST_ERR_ECC = 8'h30;
+  localparam logic [7:0] ST_ABORTED = 8'h40;
+  localparam logic [2:0] BPC_NOT_RUN = 3'd0;
+  localparam logic [2:0] BPC_RESOLVED = 3'd1;
+  localparam logic [2:0] BPC_CONVERGED = 3'd2;
+  localparam logic [2:0] BPC_UNCONVERGED = 3'd4;
+  localparam logic [2:0] BPC_WATCHDOG = 3'd5;
+
+  logic job_accept;
+  logic res_accept;
+
+  assign job_accept = job_valid && job_ready;
+  assign res_accept = res_valid && res_ready;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_job_held :
+  assert property (@(posedge clk) job_valid && !job_ready |=> job_valid && $stable(job_fields))
+  else $error("job offer withdrawn or changed before acceptance");
+
+  a_load_held :
+  assert property (@(posedge clk) ld_req_valid && !ld_req_ready |=> ld_req_valid && $stable(
+      ld_req_fields
+  ))
+  else $error("store request withdrawn or changed before acceptance");
+
+  a_result_held :
+  assert property (@(posedge clk) res_valid && !res_ready |=> res_valid && $stable(
+      {res_status, res_found, res_rnti_idx, res_iters, res_class, res_payload}
+  ))
+  else $error("result withdrawn or changed before acceptance");
+
+  a_table_not_at_accept :
+  assert property (@(posedge clk) !(tbl_valid && job_accept))
+  else $error("table write in the cycle that swaps the sets");
+
+  a_response_expected :
+  assert property (@(posedge clk) ld_rsp_valid |-> (response_count < request_count))
+  else $error("store response without an outstanding request");
+
+  a_ready_only_idle :
+  assert property (@(posedge clk) job_ready |-> !busy && !core_busy)
+  else $error("job ready while the engine or its core is busy");
+
+  // ===========================================================================
+  // One result per accepted job
+  // ===========================================================================
+  logic       open_job;
+  logic [6:0] beats;
+  logic [5:0] cap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_job <= 1'b0;
+      beats    <= '0;
+    end else begin
+      if (job_accept) begin
+        open_job <= 1'b1;
+        beats    <= '0;
+        cap      <= job_iter_cap;
+      end else if (res_accept) begin
+        open_job <= 1'b0;
+      end
+      if (trace_valid) beats <= beats + 1'b1;
+    end
+  end
+
+  a_result_needs_job :
+  assert property (@(posedge clk) res_valid |-> open_job)
+  else $error("result without an accepted job");
+
+  a_one_job_at_a_time :
+  assert property (@(posedge clk) job_accept |-> !open_job)
+  else $error("second job accepted before the first result");
+
+  a_abort_bound :
+  assert property (@(posedge clk) (abort_pulse && open_job && !res_valid) |->
+                   ##[1:ABORT_MAX] res_valid && (res_status == ST_ABORTED))
+  else $error("aborted job returned no aborted result in time");
+
+  a_idle_after_result :
+  assert property (@(posedge clk) res_accept |=> !busy)
+  else $error("engine still busy after its result was taken");
+
+  // ===========================================================================
+  // Trace
+  // ===========================================================================
+  a_trace_in_job :
+  assert property (@(posedge clk) trace_valid |-> open_job && !res_valid)
+  else $error("trace beat outside a job or after its result");
+
+  a_trace_in_order :
+  assert property (@(posedge clk) trace_valid |-> (trace_iter == beats[5:0] + 1'b1))
+  else $error("trace beat %0d out of order", $sampled(trace_iter));
+
+  a_trace_within_cap :
+  assert property (@(posedge clk) trace_valid |-> (trace_iter <= cap))
+  else $error("trace beat past the iteration cap");
+
+  a_trace_count :
+  assert property (@(posedge clk) res_valid |-> ({1'b0, res_iters} == beats))
+  else
+    $error(
+        "result reports %0d iterations after %0d trace beats", $sampled(res_iters), $sampled(beats)
+    );
+
+  // ===========================================================================
+  // Result fields
+  // ===========================================================================
+  logic legal;
+
+  always_comb begin
+    case (res_status)
+      ST_OK: legal = res_found && (res_class == BPC_RESOLVED) && (res_iters != 0);
+      ST_NOT_FOUND:
+      legal = !res_found && (res_class != BPC_RESOLVED) && (res_class <= BPC_WATCHDOG) &&
+          ((res_class == BPC_NOT_RUN) == (res_iters == 0) || (res_class == BPC_WATCHDOG));
+      ST_ERR_ECC: legal = !res_found && (res_class == BPC_NOT_RUN) && (res_iters == 0);
+      ST_ABORTED: legal = !res_found && (res_class == BPC_NOT_RUN);
+      default: legal = 1'b0;
+    endcase
+  end
+
+  a_result_legal :
+  assert property (@(posedge clk) res_valid |-> legal)
+  else
+    $error(
+        "illegal result: status %0h class %0d iterations %0d",
+        $sampled(
+            res_status
+        ),
+        $sampled(
+            res_class
+        ),
+        $sampled(
+            res_iters
+        )
+    );
+
+  a_miss_empty :
+  assert property (@(posedge clk)
+                   res_valid && !res_found |-> (res_payload == '0) && (res_rnti_idx == '0))
+  else $error("miss with a payload or an RNTI index");
+
+  a_watchdog_result :
+  assert property (@(posedge clk) wdog_pulse |-> ##[1:ABORT_MAX] res_valid &&
+                   (res_class == BPC_WATCHDOG))
+  else $error("watchdog expiry without a watchdog result");
+
+  a_internal_error_result :
+  assert property (@(posedge clk) internal_err_pulse |-> ##[0:ABORT_MAX] res_valid &&
+                   ((res_status == ST_ABORTED) ||
+                    ((res_status == ST_NOT_FOUND) && (res_class == BPC_CONVERGED))))
+  else $error("final-check mismatch without a converged miss");
+
+  a_pulses_single :
+  assert property (@(posedge clk) (wdog_pulse |=> !wdog_pulse) and
+                   (internal_err_pulse |=> !internal_err_pulse))
+  else $error("watchdog or internal-error pulse longer than one cycle");
+
+  // ===========================================================================
+  // Core pace
+  // ===========================================================================
+  // The trace beat of an iteration reads the decisions that the next one
+  // overwrites, so iterations must be at least chunks + 8 cycles apart.
+  logic [7:0] since_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_accept) since_taken <= 8'hFF;
+    else if (iter_taken) since_taken <= 8'd1;
+    else if (since_taken != 8'hFF) since_taken <= since_taken + 1'b1;
+  end
+
+  a_core_pace :
+  assert property (@(posedge clk) iter_taken |-> (since_taken >= {4'd0, chunks} + 8'd8))
+  else
+    $error(
+        "iterations %0d cycles apart, the checker needs %0d",
+        $sampled(
+            since_taken
+        ),
+        $sampled(
+            chunks
+        ) + 8
+    );
+
+  c_unconverged :
+  cover property (@(posedge clk) res_valid && (res_class == BPC_UNCONVERGED));
+
+endmodule
