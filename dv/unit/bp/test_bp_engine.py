@@ -1,0 +1,506 @@
+# ---------------------------------------------------------------------------
+# test_bp_engine.py : BP engine against the bit-exact model
+# ---------------------------------------------------------------------------
+from dataclasses import replace
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from bp_env import (JOB_DCI, JOB_PBCH, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, BpBench,
+                    check_cut_short, check_job, coverage, dci_job, iteration_bound, pbch_job,
+                    random_dci_job, random_settings, slot_job)
+from tmg_model import bp, bp_target, chains, channel, codecon, ratercv
+from unit_harness import Watchdog
+
+# Cycle limits: 63 iterations at N = 512 take at most 5,670 cycles after the
+# load, so each job gets a bound well above that.
+CYCLES_PER_JOB = 8000
+
+
+async def run_jobs(dut, bench, jobs):
+    """Runs jobs one after the other and returns the number that mismatched."""
+    failures = 0
+    for job in jobs:
+        await bench.run(job)
+        if check_job(job, dut._log):
+            failures += 1
+    dut._log.info("classes %s", coverage(jobs))
+    return failures
+
+
+async def run_overlapped(dut, bench, jobs):
+    """Writes each job's tables while the one before it decodes."""
+    failures = 0
+    pending = None
+    for number, job in enumerate(jobs):
+        await bench.write_tables(job.tables)
+        if pending is not None:
+            await pending
+            if check_job(jobs[number - 1], dut._log):
+                failures += 1
+        await bench.offer(job)
+        pending = cocotb.start_soon(bench.result(job))
+    await pending
+    if check_job(jobs[-1], dut._log):
+        failures += 1
+    return failures
+
+
+def wrong_rnti_job(rng, settings, K=64, E=216, name=""):
+    """A clean DCI whose RNTI list misses the one it was sent to: G passes at
+    once and the CRC never does."""
+    return dci_job(rng, K=K, E=E, settings=settings, wrong_rnti=True, name=name)
+
+
+def find_job(rng, settings, wanted, snrs=(-3.0, -2.0, -1.0), A=40, E=216, batch=200):
+    """A noisy DCI for which the model ends in class wanted."""
+    K = A + 24
+    tables = codecon.build_tables(JOB_DCI, 8, K, E)
+    rnti = 0x4601
+    for snr in snrs:
+        payload = rng.integers(0, 2, (batch, A)).astype(np.uint8)
+        bits = chains.dci_encode(payload, rnti, E)
+        slots, _ = ratercv.recover(channel.llr_bytes(bits, snr, rng).astype(np.int64), K, 256)
+        result = bp.bp_decode_batch(slots, tables, [rnti], settings=settings)
+        hits = np.flatnonzero(result.cls == wanted)
+        if hits.size:
+            job = slot_job(rng, JOB_DCI, 8, K, E, slots[hits[0]], settings, rntis=[rnti],
+                           name=f"{bp.CLASS_NAMES[wanted]} at {snr} dB")
+            assert job.expected.cls == wanted
+            return job
+    raise AssertionError(f"no job of class {bp.CLASS_NAMES[wanted]} found")
+
+
+# ---------------------------------------------------------------------------
+# Noise-free and AWGN
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_noise_free(dut):
+    rng = np.random.default_rng(101)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, random_settings(rng, stable=2, osc=2, noprog=4),
+                           name=f"clean{number}") for number in range(8)]
+    jobs += [pbch_job(rng, random_settings(rng), name=f"pbch{number}") for number in range(2)]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    assert all(job.expected.found for job in jobs)
+    assert bench.orphan_beats == 0
+
+
+@cocotb.test()
+@cocotb.parametrize(band=["low", "mid", "high"])
+async def test_awgn(dut, band):
+    """Random K, E and settings over an Es/N0 band."""
+    low, high = {"low": (-2.0, 0.5), "mid": (0.5, 2.5), "high": (2.5, 5.0)}[band]
+    rng = np.random.default_rng(110 + len(band))
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, random_settings(rng, iter_cap=int(rng.integers(1, 31))),
+                           snr_db=float(rng.uniform(low, high)), name=f"{band}{number}")
+            for number in range(10)]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+@cocotb.test()
+async def test_target_settings(dut):
+    """The settings of the BP target on DCIs at its Es/N0 points and on
+    noise-only candidates."""
+    rng = np.random.default_rng(115)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    settings = bp_target.SETTINGS
+    jobs = []
+    for E, snr in ((216, -0.25), (864, -6.68)):
+        tables = bp_target.dci_tables(E)
+        log2n = tables.n_log
+        for number in range(4):
+            jobs.append(dci_job(rng, K=64, E=E, settings=settings, snr_db=snr, rnti_count=1,
+                                name=f"target E={E} {number}"))
+        noise = bp_target.noise_slot(tables, E, snr, 2, rng)
+        for number, row in enumerate(noise):
+            jobs.append(slot_job(rng, JOB_DCI, log2n, 64, E, row, settings, rntis=[0x4601],
+                                 name=f"noise E={E} {number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+@cocotb.test()
+async def test_overlap(dut):
+    """Tables written while the previous job decodes, heavy stalls."""
+    rng = np.random.default_rng(120)
+    bench = BpBench(dut, rng, store_stall=0.5, result_stall=0.5)
+    await bench.start()
+    jobs = []
+    for number in range(8):
+        settings = random_settings(rng, iter_cap=int(rng.integers(1, 16)))
+        if number % 4 == 3:
+            jobs.append(pbch_job(rng, settings, snr_db=-9.0, name=f"pbch{number}"))
+        else:
+            jobs.append(random_dci_job(rng, settings, snr_db=float(rng.uniform(-2.0, 2.0)),
+                                       name=f"dci{number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_overlapped(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+@cocotb.test()
+async def test_discard_next(dut):
+    """Tables of a cancelled job are dropped from the next set: next_free
+    returns, and the job whose tables are written after it decodes as the
+    model says."""
+    rng = np.random.default_rng(125)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, random_settings(rng, iter_cap=10), snr_db=2.0,
+                           name=f"dci{number}") for number in range(4)]
+    dropped = [random_dci_job(rng, random_settings(rng), name=f"dropped{number}")
+               for number in range(4)]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs) * 2)
+    failures = 0
+    for job, cancelled in zip(jobs, dropped):
+        await bench.write_tables(cancelled.tables)
+        await ReadOnly()
+        assert dut.next_free.value == 0, "next set free after its tables were written"
+        await FallingEdge(dut.clk)
+        dut.next_discard_pulse.value = 1
+        await FallingEdge(dut.clk)
+        dut.next_discard_pulse.value = 0
+        await ReadOnly()
+        assert dut.next_free.value == 1, "next set still full after the discard"
+        await bench.run(job)
+        if check_job(job, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+# ---------------------------------------------------------------------------
+# Termination modes and classes
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(term=[0, 1, 2])
+async def test_term_modes(dut, term):
+    rng = np.random.default_rng(130 + term)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    settings = bp.BpSettings(term=term, iter_cap=20, scale=14, shift=0, stable=3, osc=2,
+                             noprog=6)
+    jobs = [random_dci_job(rng, settings, snr_db=float(rng.uniform(-2.0, 1.0)),
+                           name=f"term{term} {number}") for number in range(6)]
+    jobs.append(wrong_rnti_job(rng, settings, name=f"term{term} wrong RNTI"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    assert jobs[-1].expected.cls == bp.CLASS_CONVERGED
+    assert (jobs[-1].expected.iters == 1) == (term == bp.TERM_G)
+
+
+@cocotb.test()
+@cocotb.parametrize(case=["g_mode", "stable", "oscillation", "no_progress", "cap", "not_run"])
+async def test_classes(dut, case):
+    """Each termination class reached on purpose."""
+    rng = np.random.default_rng(140 + len(case))
+    bench = BpBench(dut, rng)
+    await bench.start()
+    if case == "g_mode":
+        settings = bp.BpSettings(term=bp.TERM_G, iter_cap=30, scale=12, shift=1, stable=0,
+                                 osc=0, noprog=0)
+        jobs = [wrong_rnti_job(rng, settings, name="G mode wrong RNTI")]
+        wanted, iters = bp.CLASS_CONVERGED, 1
+    elif case == "stable":
+        settings = bp.BpSettings(term=bp.TERM_CRC, iter_cap=30, scale=12, shift=1, stable=4,
+                                 osc=0, noprog=0)
+        jobs = [wrong_rnti_job(rng, settings, name="stable count")]
+        wanted, iters = bp.CLASS_CONVERGED, 5
+    elif case == "oscillation":
+        settings = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=40, scale=12, shift=1, stable=0,
+                                 osc=2, noprog=0)
+        jobs = [find_job(rng, settings, bp.CLASS_OSCILLATION)]
+        wanted, iters = bp.CLASS_OSCILLATION, None
+    elif case == "no_progress":
+        settings = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=30, scale=12, shift=1, stable=0,
+                                 osc=0, noprog=3)
+        jobs = [wrong_rnti_job(rng, settings, name="no progress"),
+                find_job(rng, replace(settings, noprog=4), bp.CLASS_UNCONVERGED,
+                         snrs=(-4.0, -3.0))]
+        wanted, iters = bp.CLASS_UNCONVERGED, 5
+    elif case == "cap":
+        settings = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=7, scale=12, shift=1, stable=0,
+                                 osc=0, noprog=0)
+        jobs = [wrong_rnti_job(rng, settings, K=100, E=600, name="cap 7"),
+                wrong_rnti_job(rng, bp.BpSettings(term=bp.TERM_CRC, iter_cap=1, scale=16, shift=0,
+                                                  stable=0, osc=0, noprog=0), name="cap 1")]
+        wanted, iters = bp.CLASS_UNCONVERGED, 7
+    else:
+        # Every LLR in [-1, +1] and a shift of 2: the input is all zero
+        settings = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=10, scale=12, shift=2, stable=2,
+                                 osc=2, noprog=4)
+        weak = rng.integers(-1, 2, 512)
+        weak[3] = -1
+        jobs = [slot_job(rng, JOB_PBCH, 9, 56, chains.PBCH_E, weak, settings, name="weak PBCH"),
+                slot_job(rng, JOB_PBCH, 9, 56, chains.PBCH_E, weak,
+                         bp.BpSettings(term=bp.TERM_BOTH, iter_cap=3, scale=12, shift=1, stable=2,
+                                       osc=2, noprog=4), name="weak PBCH shift 1")]
+        wanted, iters = bp.CLASS_NOT_RUN, 0
+    assert jobs[0].expected.cls == wanted, jobs[0].expected.cls
+    if iters is not None:
+        assert jobs[0].expected.iters == iters, jobs[0].expected.iters
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    if case == "not_run":
+        assert jobs[0].result["status"] == ST_NOT_FOUND and not jobs[0].beats
+        assert jobs[1].expected.cls != bp.CLASS_NOT_RUN
+
+
+@cocotb.test()
+async def test_watchdog(dut):
+    """A small WDOG_BP ends a long job as class watchdog with the iterations
+    completed; the next job with the full limit decodes normally."""
+    rng = np.random.default_rng(150)
+    bench = BpBench(dut, rng, store_stall=0.0)
+    await bench.start()
+    long_run = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=63, scale=12, shift=1, stable=0, osc=0,
+                             noprog=0)
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 12)
+    failures = 0
+    for limit, K, E in [(0, 64, 216), (40, 64, 216), (300, 64, 216), (1000, 164, 864),
+                        (2500, 56, 864)]:
+        job = wrong_rnti_job(rng, long_run, K=K, E=E, name=f"wdog {limit}")
+        assert job.expected.iters == 63
+        pulses = bench.wdog_pulses
+        await bench.write_tables(job.tables)
+        await bench.offer(job, wdog=limit)
+        await bench.result(job)
+        if check_cut_short(job, dut._log, ST_NOT_FOUND, bp.CLASS_WATCHDOG):
+            failures += 1
+        assert bench.wdog_pulses == pulses + 1, "one wdog_pulse per expiry"
+        waited = job.first_valid_cycle - job.accept_cycle
+        assert waited >= limit, f"result {waited} cycles after acceptance, limit {limit}"
+        assert waited <= limit + 64, f"result {waited} cycles after acceptance, limit {limit}"
+        if limit >= 1000:
+            assert job.result["iters"] > 0
+        follow = random_dci_job(rng, random_settings(rng), snr_db=0.0, name=f"after wdog {limit}")
+        await bench.run(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+        assert bench.wdog_pulses == pulses + 1
+    watchdog.stop()
+    assert failures == 0
+
+
+# ---------------------------------------------------------------------------
+# Input shift and scaling
+# ---------------------------------------------------------------------------
+@cocotb.test()
+@cocotb.parametrize(shift=[0, 1, 2])
+async def test_shift(dut, shift):
+    rng = np.random.default_rng(160 + shift)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, random_settings(rng, shift=shift, iter_cap=15),
+                           snr_db=float(rng.uniform(-2.0, 3.0)), name=f"shift{shift} {number}")
+            for number in range(6)]
+    # Weak LLRs: a shift of 2 clears them, 0 and 1 keep them
+    weak = rng.integers(-1, 2, 256)
+    weak[0] = 1
+    jobs.append(slot_job(rng, JOB_DCI, 8, 64, 216, weak, random_settings(rng, shift=shift),
+                         rntis=[0x4601], name=f"weak shift{shift}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    assert (jobs[-1].expected.cls == bp.CLASS_NOT_RUN) == (shift == 2)
+
+
+@cocotb.test()
+@cocotb.parametrize(scale=[1, 5, 8, 11, 14, 16])
+async def test_scales(dut, scale):
+    rng = np.random.default_rng(170 + scale)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [random_dci_job(rng, random_settings(rng, scale=scale, iter_cap=12),
+                           snr_db=float(rng.uniform(-1.0, 3.0)) if number else None,
+                           name=f"scale{scale} {number}")
+            for number in range(5)]
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+# ---------------------------------------------------------------------------
+# PBCH
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_pbch(dut):
+    """PBCH ignores the RNTI count and RNTIs, and checks CRC24C without scrambling."""
+    rng = np.random.default_rng(180)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = []
+    for number in range(6):
+        snr = None if number < 2 else float(rng.uniform(-10.0, -6.0))
+        settings = random_settings(rng, iter_cap=20)
+        jobs.append(pbch_job(rng, settings, snr_db=snr, rnti_cnt=int(rng.integers(0, 5)),
+                             name=f"pbch{number}"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+    assert jobs[0].expected.found and jobs[1].expected.found
+
+
+# ---------------------------------------------------------------------------
+# Store errors, abort and reset
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_ecc(dut):
+    """An uncorrectable row ends the job with ERR_ECC; the same job with a
+    corrected row decodes as the model says."""
+    rng = np.random.default_rng(190)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 8)
+    failures = 0
+    for number in range(3):
+        job = random_dci_job(rng, random_settings(rng, iter_cap=10), snr_db=1.0,
+                             name=f"ecc{number}")
+        rows = 1 << (job.log2n - 4)
+        bench.uncorrectable = {(job.slot, int(rng.integers(0, rows)))}
+        result = await bench.run(job)
+        bench.uncorrectable = set()
+        assert result["status"] == ST_ERR_ECC, result
+        assert result["found"] == 0 and result["payload"] == 0, result
+        assert len(job.beats) == result["iters"], "trace beats differ from res_iters"
+        retry = job.again(name=f"ecc{number} retry")
+        bench.corrected = {(job.slot, int(rng.integers(0, rows)))}
+        await bench.run(retry)
+        bench.corrected = set()
+        if check_job(retry, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Abort from the load to late iterations; the next job decodes normally."""
+    rng = np.random.default_rng(200)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    long_run = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=40, scale=12, shift=1, stable=0, osc=0,
+                             noprog=0)
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 20)
+    failures = 0
+    for delay in [0, 1, 3, 10, 30, 45, 100, 250, 700, 1500]:
+        job = wrong_rnti_job(rng, long_run, K=164, E=864, name=f"abort{delay}")
+        await bench.write_tables(job.tables)
+        await bench.offer(job)
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        await bench.pulse_abort()
+        result = await bench.result(job)
+        if check_cut_short(job, dut._log, ST_ABORTED):
+            failures += 1
+        assert job.first_valid_cycle - job.accept_cycle <= delay + 16, (
+            "the aborted job ended late")
+        follow = random_dci_job(rng, random_settings(rng, iter_cap=10),
+                                snr_db=float(rng.uniform(-1.0, 2.0)), name=f"after abort{delay}")
+        await bench.run(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+@cocotb.test()
+async def test_reset(dut):
+    """Reset in mid-iteration, ports quiet in reset, and a table write and job in
+    the first cycle after it."""
+    rng = np.random.default_rng(210)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    long_run = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=30, scale=12, shift=1, stable=0, osc=0,
+                             noprog=0)
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 16)
+    failures = 0
+    for delay in [5, 20, 60, 137, 300, 801, 1500]:
+        job = wrong_rnti_job(rng, long_run, K=int(rng.integers(36, 165)), E=864,
+                             name=f"cut{delay}")
+        task = cocotb.start_soon(bench.run(job))
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        task.cancel()
+        quiet = await bench.reset_now()
+        assert quiet, "a port offered or accepted a transfer in reset"
+        follow = random_dci_job(rng, random_settings(rng, iter_cap=12),
+                                snr_db=float(rng.uniform(-1.0, 2.0)), name=f"after cut{delay}")
+        await bench.write_tables(follow.tables, at_once=True)
+        await bench.offer(follow)
+        await bench.result(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0
+
+
+# ---------------------------------------------------------------------------
+# Code sizes and iteration time
+# ---------------------------------------------------------------------------
+SHAPES = [(30, 32), (32, 32), (25, 32), (36, 64), (50, 100), (40, 128), (80, 200), (64, 216),
+          (100, 256), (164, 432), (164, 864), (36, 864)]
+
+
+@cocotb.test()
+async def test_sizes(dut):
+    """Every N from 32 to 512, noise-free and noisy."""
+    rng = np.random.default_rng(220)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = []
+    for K, E in SHAPES:
+        settings = random_settings(rng, iter_cap=12)
+        jobs.append(dci_job(rng, K=K, E=E, settings=settings, name=f"K{K}E{E}"))
+        jobs.append(dci_job(rng, K=K, E=E, settings=settings, snr_db=0.0, name=f"K{K}E{E}noisy"))
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert sorted({job.log2n for job in jobs}) == [5, 6, 7, 8, 9]
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+@cocotb.test()
+async def test_iteration_time(dut):
+    """Cycles between trace beats against 2n (ceil(N/256) + 3), for N = 32 to 512."""
+    rng = np.random.default_rng(230)
+    bench = BpBench(dut, rng, store_stall=0.0, result_stall=0.0)
+    await bench.start()
+    settings = bp.BpSettings(term=bp.TERM_BOTH, iter_cap=8, scale=12, shift=1, stable=0, osc=0,
+                             noprog=0)
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 6)
+    worst = {}
+    for K, E in [(30, 32), (36, 64), (40, 128), (64, 216), (164, 864)]:
+        job = wrong_rnti_job(rng, settings, K=K, E=E, name=f"time K{K}E{E}")
+        await bench.run(job)
+        assert not check_job(job, dut._log)
+        gaps = [b["cycle"] - a["cycle"] for a, b in zip(job.beats, job.beats[1:])]
+        load = job.beats[0]["cycle"] - job.accept_cycle
+        worst[job.N] = max(gaps)
+        dut._log.info("BP iteration N=%d: %d cycles (bound %d), first beat %d cycles after "
+                      "acceptance", job.N, max(gaps), iteration_bound(job.log2n), load)
+    watchdog.stop()
+    for N, cycles in worst.items():
+        assert cycles <= iteration_bound(N.bit_length() - 1), (N, cycles)
