@@ -35,6 +35,8 @@ rtl/uci/tmg_uci_place.v
 rtl/uci/tmg_uci_polar.v
 rtl/uci/tmg_uci_ilv.v
 rtl/uci/tmg_uci_enc.v
+rtl/bsched/tmg_bsched_queue.v
+rtl/bsched/tmg_bsched_engine.v
 rtl/bsched/tmg_bsched.v
 rtl/ratercv/tmg_ratercv_acc.v
 rtl/ratercv/tmg_ratercv_drain.v
@@ -47,6 +49,19 @@ rtl/codecon/tmg_column_rom.v
 rtl/codecon/tmg_codecon_frozen.v
 rtl/codecon/tmg_codecon_info.v
 rtl/codecon/tmg_codecon.v
+rtl/bp/tmg_bp_pe.v
+rtl/bp/tmg_bp_core_bank.v
+rtl/bp/tmg_bp_core_gather.v
+rtl/bp/tmg_bp_core_seq.v
+rtl/bp/tmg_bp_core.v
+rtl/bp/tmg_bp_tables.v
+rtl/bp/tmg_bp_load.v
+rtl/bp/tmg_bp_popcount.v
+rtl/bp/tmg_bp_crc.v
+rtl/bp/tmg_bp_check.v
+rtl/bp/tmg_bp_term.v
+rtl/bp/tmg_bp_final.v
+rtl/bp/tmg_bp.v
 rtl/scl/tmg_scl_tables.v
 rtl/scl/tmg_scl_planner.v
 rtl/scl/tmg_scl_prefetch.v

@@ -3,6 +3,10 @@
 // ---------------------------------------------------------------------------
 +incdir+rtl/include
 -f rtl/bsched/bsched_chk.f
+rtl/bp/tmg_bp_core_chk.sv
+rtl/bp/tmg_bp_core_bind.sv
+rtl/bp/tmg_bp_chk.sv
+rtl/bp/tmg_bp_bind.sv
 -f rtl/cmd/cmd_chk.f
 -f rtl/codecon/codecon_chk.f
 -f rtl/common/common_chk.f

@@ -138,7 +138,6 @@ module tmg_top #(
   wire [   WR_CLIENTS-1:0] wr_dat_last;
   wire [   WR_CLIENTS-1:0] wr_rsp_valid;
   wire [ WR_CLIENTS*2-1:0] wr_rsp_err;
-  wire                     dma_idle;
 
   wire [              1:0] desc_rd_req_valid;
   wire [              1:0] desc_rd_req_ready;
@@ -286,8 +285,29 @@ module tmg_top #(
   wire [         PM_W-1:0] scl_res_metric;
   wire [    PAYLOAD_W-1:0] scl_res_payload;
   wire                     scl_abort_pulse;
+  wire                     bp_next_free;
+  wire                     bp_next_discard_pulse;
+  wire                     bp_job_valid;
+  wire                     bp_job_ready;
+  wire [       SLOT_W-1:0] bp_job_slot;
+  wire [      LOG2N_W-1:0] bp_job_log2n;
+  wire [          K_W-1:0] bp_job_k;
+  wire [              3:0] bp_job_type;
+  wire [              2:0] bp_job_rnti_cnt;
+  wire [   4*RNTI_W-1:0]   bp_job_rnti;
+  wire [              1:0] bp_job_term;
+  wire [    BP_ITER_W-1:0] bp_job_iter_cap;
+  wire [   BP_SCALE_W-1:0] bp_job_scale;
+  wire                     bp_res_valid;
+  wire                     bp_res_ready;
+  wire [              7:0] bp_res_status;
+  wire                     bp_res_found;
+  wire [              1:0] bp_res_rnti_idx;
+  wire [    BP_ITER_W-1:0] bp_res_iters;
+  wire [   BP_CLASS_W-1:0] bp_res_class;
+  wire [    PAYLOAD_W-1:0] bp_res_payload;
+  wire                     bp_abort_pulse;
   wire                     scl_internal_err_pulse;
-  wire                     scl_busy;
 
   // ===========================================================================
   // Error unit
@@ -327,10 +347,6 @@ module tmg_top #(
   assign wdog_pulses         = {uci_wdog_pulse, bp_wdog_pulse, scl_wdog_pulse};
   assign event_pulse         = cmd_event_pulse | err_event_pulse;
 
-  // Sources of units not wired yet
-  assign bp_internal_err_pulse    = 1'b0;
-  assign bp_wdog_pulse            = 1'b0;
-  assign scl_wdog_pulse           = 1'b0;
 
   tmg_err u_err (
       .clk                     (clk),
@@ -632,7 +648,7 @@ module tmg_top #(
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .idle         (dma_idle)
+      .idle         ()
   );
 
   // ===========================================================================
@@ -762,7 +778,31 @@ module tmg_top #(
       .scl_res_rnti_idx  (scl_res_rnti_idx),
       .scl_res_metric    (scl_res_metric),
       .scl_res_payload   (scl_res_payload),
-      .scl_abort_pulse   (scl_abort_pulse)
+      .scl_abort_pulse   (scl_abort_pulse),
+      .wdog_scl          (wdog_scl),
+      .scl_wdog_pulse    (scl_wdog_pulse),
+      .bp_next_free      (bp_next_free),
+      .bp_next_discard_pulse(bp_next_discard_pulse),
+      .bp_job_valid      (bp_job_valid),
+      .bp_job_ready      (bp_job_ready),
+      .bp_job_slot       (bp_job_slot),
+      .bp_job_log2n      (bp_job_log2n),
+      .bp_job_k          (bp_job_k),
+      .bp_job_type       (bp_job_type),
+      .bp_job_rnti_cnt   (bp_job_rnti_cnt),
+      .bp_job_rnti       (bp_job_rnti),
+      .bp_job_term       (bp_job_term),
+      .bp_job_iter_cap   (bp_job_iter_cap),
+      .bp_job_scale      (bp_job_scale),
+      .bp_res_valid      (bp_res_valid),
+      .bp_res_ready      (bp_res_ready),
+      .bp_res_status     (bp_res_status),
+      .bp_res_found      (bp_res_found),
+      .bp_res_rnti_idx   (bp_res_rnti_idx),
+      .bp_res_iters      (bp_res_iters),
+      .bp_res_class      (bp_res_class),
+      .bp_res_payload    (bp_res_payload),
+      .bp_abort_pulse    (bp_abort_pulse)
   );
 
   // ===========================================================================
@@ -804,10 +844,6 @@ module tmg_top #(
   // ===========================================================================
   // Channel LLR store
   // ===========================================================================
-  // Loader 1 belongs to the BP engine, which is not part of this build.
-  assign ld_req_valid[LOADER_BP]                = 1'b0;
-  assign ld_req_slot[LOADER_BP*SLOT_W+:SLOT_W]  = {SLOT_W{1'b0}};
-  assign ld_req_row[LOADER_BP*ROW_W+:ROW_W]     = {ROW_W{1'b0}};
 
   tmg_llr_store u_llr_store (
       .clk                    (clk),
@@ -865,12 +901,70 @@ module tmg_top #(
   );
 
   // ===========================================================================
+  // BP engine
+  // ===========================================================================
+  // The iteration trace serves the unit testbench only.
+  tmg_bp u_bp (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tbl_valid           (tbl_valid & (tbl_target == CC_TARGET_BP)),
+      .tbl_sel             (tbl_sel),
+      .tbl_addr            (tbl_addr),
+      .tbl_data            (tbl_data),
+      .next_free           (bp_next_free),
+      .next_discard_pulse  (bp_next_discard_pulse),
+      .job_valid           (bp_job_valid),
+      .job_ready           (bp_job_ready),
+      .job_slot            (bp_job_slot),
+      .job_log2n           (bp_job_log2n),
+      .job_k               (bp_job_k),
+      .job_type            (bp_job_type),
+      .job_rnti_cnt        (bp_job_rnti_cnt),
+      .job_rnti            (bp_job_rnti),
+      .job_term            (bp_job_term),
+      .job_iter_cap        (bp_job_iter_cap),
+      .job_scale           (bp_job_scale),
+      .cfg_shift           (bp_shift),
+      .cfg_stable          (bp_stable),
+      .cfg_osc             (bp_osc),
+      .cfg_noprog          (bp_noprog),
+      .cfg_wdog            (wdog_bp),
+      .ld_req_valid        (ld_req_valid[LOADER_BP]),
+      .ld_req_ready        (ld_req_ready[LOADER_BP]),
+      .ld_req_slot         (ld_req_slot[LOADER_BP*SLOT_W+:SLOT_W]),
+      .ld_req_row          (ld_req_row[LOADER_BP*ROW_W+:ROW_W]),
+      .ld_rsp_valid        (ld_rsp_valid[LOADER_BP]),
+      .ld_rsp_data         (ld_rsp_data[LOADER_BP*ROW_DATA_W+:ROW_DATA_W]),
+      .ld_rsp_corrected    (ld_rsp_corrected[LOADER_BP]),
+      .ld_rsp_uncorrectable(ld_rsp_uncorrectable[LOADER_BP]),
+      .res_valid           (bp_res_valid),
+      .res_ready           (bp_res_ready),
+      .res_status          (bp_res_status),
+      .res_found           (bp_res_found),
+      .res_rnti_idx        (bp_res_rnti_idx),
+      .res_iters           (bp_res_iters),
+      .res_class           (bp_res_class),
+      .res_payload         (bp_res_payload),
+      .abort_pulse         (bp_abort_pulse),
+      .internal_err_pulse  (bp_internal_err_pulse),
+      .wdog_pulse          (bp_wdog_pulse),
+      .busy                (),
+      .trace_valid         (),
+      .trace_iter          (),
+      .trace_u             (),
+      .trace_x             (),
+      .trace_flips         (),
+      .trace_g_pass        (),
+      .trace_crc_pass      ()
+  );
+
+  // ===========================================================================
   // SCL engine
   // ===========================================================================
   tmg_scl u_scl (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .tbl_valid           (tbl_valid & (tbl_target == 2'd0)),
+      .tbl_valid           (tbl_valid & (tbl_target == CC_TARGET_SCL)),
       .tbl_sel             (tbl_sel),
       .tbl_addr            (tbl_addr),
       .tbl_data            (tbl_data),
@@ -902,7 +996,7 @@ module tmg_top #(
       .res_payload         (scl_res_payload),
       .abort_pulse         (scl_abort_pulse),
       .internal_err_pulse  (scl_internal_err_pulse),
-      .busy                (scl_busy)
+      .busy                ()
   );
 
 endmodule
