@@ -3,6 +3,7 @@
 # ---------------------------------------------------------------------------
 import cocotb
 
+from tb import error_regs
 from tb.defs import D
 from tb.env import TopTest, run
 from tmg_model.block import UNIT_REGS
@@ -13,11 +14,11 @@ MAPPED = sorted({D.REG_ID, D.REG_CTRL, D.REG_STATUS, D.REG_IRQ_STATUS, D.REG_IRQ
                  *range(D.REG_NP_BASE_LO, D.REG_NP_CI + 4, 4),
                  *range(D.REG_CQ_BASE_LO, D.REG_CQ_CI + 4, 4),
                  D.REG_ECC_CORR, D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR,
-                 *UNIT_REGS})
+                 D.REG_WDOG_EXP, *UNIT_REGS})
 WRITABLE = [D.REG_IRQ_ENABLE, D.REG_HP_BASE_LO, D.REG_HP_BASE_HI, D.REG_NP_BASE_LO,
             D.REG_NP_BASE_HI, D.REG_CQ_BASE_LO, D.REG_CQ_BASE_HI, *sorted(UNIT_REGS)]
 READ_ONLY = [D.REG_ID, D.REG_STATUS, D.REG_HP_CI, D.REG_NP_CI, D.REG_CQ_PI, D.REG_ECC_CORR,
-             D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR]
+             D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR, D.REG_WDOG_EXP]
 
 
 class RegisterAccess(TopTest):
@@ -31,6 +32,7 @@ class RegisterAccess(TopTest):
     async def scenario(self):
         fw, env = self.fw, self.env
         rng = env.rng
+        error_regs.install(fw)
 
         async def compare(address):
             value = await fw.read_reg(address)
@@ -43,7 +45,7 @@ class RegisterAccess(TopTest):
 
         for address in MAPPED:
             await compare(address)
-        for address in (0x014, 0x034, 0x05C, 0x07C, 0x0B4, 0x100, 0xFFC):
+        for address in (0x014, 0x034, 0x05C, 0x07C, 0x0B8, 0x100, 0xFFC):
             await compare(address)
         for address in (0x001, 0x002, 0x023, 0x06E):
             await compare(address)

@@ -4,6 +4,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from tb import error_regs
 from tb.defs import D
 from tb.env import RESET_CYCLES, TopTest, run
 from tmg_model.block import UNIT_REGS
@@ -15,7 +16,7 @@ RESET_CHECKED = [D.REG_ID, D.REG_CTRL, D.REG_STATUS, D.REG_IRQ_STATUS, D.REG_IRQ
                  D.REG_NP_BASE_LO, D.REG_NP_BASE_HI, D.REG_NP_SIZE, D.REG_NP_PI, D.REG_NP_CI,
                  D.REG_CQ_BASE_LO, D.REG_CQ_BASE_HI, D.REG_CQ_SIZE, D.REG_CQ_PI, D.REG_CQ_CI,
                  D.REG_ECC_CORR, D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR,
-                 *sorted(UNIT_REGS)]
+                 D.REG_WDOG_EXP, *sorted(UNIT_REGS)]
 
 
 class ResetMidTraffic(TopTest):
@@ -29,6 +30,7 @@ class ResetMidTraffic(TopTest):
     async def scenario(self):
         fw, jobs, env = self.fw, self.jobs, self.env
         monitor = env.monitor
+        error_regs.install(fw)
         wdata = env.memory.pauses["w"]
         wdata.force(True)
         await fw.setup(hp_size=16, np_size=8, cq_size=16)

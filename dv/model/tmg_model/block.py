@@ -94,7 +94,7 @@ UNIT_REGS = {
     REG_WDOG_BP:    (0x02000, 0xFFFFF, "bp"),
     REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
     REG_WDOG_UCI:   (0x10000, 0xFFFFF, "uci"),
-    REG_ECC_INJECT: (0,       0xFFFFFFFF, "error"),
+    REG_ECC_INJECT: (0,       0x00FFFF37, "error"),
 }
 READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
 
@@ -497,11 +497,14 @@ class BlockModel:
         matched = outcome.found and (desc.type != TYPE_DCI or outcome.rnti in own)
         if outcome.found and not matched:
             record.status = ST_NOT_FOUND
+        # METRIC is copied with the outcome; only RNTI, RNTI_IDX and PAYLOAD
+        # are cleared for a member whose list lacks the matched RNTI
+        if outcome.found:
+            record.metric = outcome.metric
         if matched:
             record.found = 1
             record.rnti = outcome.rnti
             record.rnti_idx = own.index(outcome.rnti) if desc.type == TYPE_DCI else 0
-            record.metric = outcome.metric
             record.payload = outcome.payload
         return record
 
