@@ -52,21 +52,25 @@ Directory         Modules                     Function
 ``cmd``           ``tmg_cmd`` and parts       Descriptor fetch, field checks, reorder buffers,
                                               completion writer, abort-and-drain
 ``dma``           ``tmg_dma`` and parts       AXI4 master, arbiters, realignment
-``bsched``        ``tmg_bsched``              Slots, dispatch, engine queues, priority
+``bsched``        ``tmg_bsched`` and parts    Slots, dispatch, engine queues, priority,
+                                              SCL watchdog
 ``ratercv``       ``tmg_ratercv``             Rate recovery into a store slot
 ``llr_store``     ``tmg_llr_store``           Channel LLR store, SECDED, port arbitration
 ``codecon``       ``tmg_codecon``             Frozen set and code tables
+``bp``            ``tmg_bp`` and parts        BP engine: core, tables, checker, termination
 ``scl``           ``tmg_scl`` and parts       SCL list decoder
 ``sorter``        ``tmg_sorter``              16-to-8 selection network
 ``crc``           ``tmg_crc_*``               CRC calculation, trackers, final check
+``uci``           ``tmg_uci_*``               UCI encoder
+``err``           ``tmg_err``                 Error counts, first-error capture, injection
 ``common``        ``tmg_ram_*``,              RAM wrappers, FIFO, SECDED
                   ``tmg_fifo``,
                   ``tmg_secded_*``
 ``top``           ``tmg_top``                 Top level
 ================  ==========================  ==================================================
 
-The BP engine (``tmg_bp``), the UCI encoder (``tmg_uci_enc``) and the error unit
-(``tmg_err``) are planned units that the README lists as not yet built.
+The command processor also holds the occasion scan, the group table and the outcome
+cache, and the scheduler holds the SCL watchdog.
 
 3. Number formats
 =================
@@ -388,8 +392,14 @@ Memory                     Size                       Implementation
 Channel LLR store          256 rows x 104 bits        ``fakeram_256x128``, SECDED per row
 DMA read buffer            128 beats x 128 bits       two ``fakeregfile_128x64``
 Rate-recovery accumulator  16 banks x 32 x 6 bits     registers
+BP message banks           16 x 512 x 7 bits, u and   registers
+                           x 2 x 512 bits, channel
+                           512 x 6 bits
 SCL LLR memory             8 paths x 4,096 bits       registers
 SCL tables                 two sets (active, next)    registers
+BP tables                  two sets (active, next)    registers
+Occasion group table       48 x 165 bits              registers, matched in parallel
+Outcome cache              48 x 256 bits              ``fakeram7_64x256``, SECDED per entry
 Reliability sequence       1,024 x 10 bits            generated constant table
 =========================  =========================  =====================================
 

@@ -592,7 +592,7 @@ Word   Bits      Field            Description
 1      15:0      ``SEQ``          Ring sequence number
 1      31:16     ``RNTI``         Matched RNTI (DCI, when ``FOUND``)
 2      1:0       ``RNTI_IDX``     Index of the matched RNTI in the descriptor's list
-2      3:2       ``ENGINE``       0 none, 1 BP, 2 SCL
+2      3:2       ``ENGINE``       Engine whose result completed the job: 0 none, 1 BP, 2 SCL
 2      9:4       ``BP_ITERS``     BP iterations run
 2      12:10     ``BP_CLASS``     0 not run, 1 resolved, 2 converged, 3 oscillation,
                                   4 unconverged, 5 watchdog
@@ -607,6 +607,11 @@ Fields that do not apply are 0: a record without ``FOUND`` has ``RNTI``, ``RNTI_
 ``PAYLOAD`` 0; payload bits at and above A are 0; ``METRIC`` is 0 unless SCL reported.
 ``METRIC`` is the reported path's metric with every normalization offset of its decode
 added back, saturated at 1023.
+``ENGINE`` is 0 when the job ended outside an engine (a read error, an all-zero slot, or an
+abort while it waited for an engine). ``BP_ITERS`` and ``BP_CLASS`` describe the job's finished
+BP pass, which a later SCL decode keeps; a BP pass that was aborted or ended in a second store
+error reports 0 and not run. A BP miss that arrives while its ring aborts completes
+``ABORTED`` with ``ENGINE`` 1.
 
 6.2 Status codes
 ----------------

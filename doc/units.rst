@@ -384,17 +384,60 @@ and its control. The core's ports are given in the following listing.
    output                   busy
 
 After ``start_pulse`` the core runs iterations back to back until ``stop_pulse``. Bits at or
-past N of ``frozen``, ``iter_u`` and ``iter_x`` are don't-care.
+past N of ``frozen``, ``iter_u`` and ``iter_x`` are don't-care. ``log2n`` and ``scale`` are
+sampled with ``start_pulse``, and ``frozen`` and the channel rows do not change while ``busy``
+is high. The first ``iter_valid`` comes 2n (ceil(N/256) + 3) cycles after the edge that takes
+``start_pulse``, and the next ones follow at the same spacing. ``iter_u`` and ``iter_x`` are
+valid in the ``iter_valid`` cycle only, so the control captures them there. ``busy`` falls in
+the cycle after ``stop_pulse``.
+
+The control's checker gives the decision of iteration t max(1, N/32) + 6 cycles after its
+``iter_valid``, so it needs iterations at least max(1, N/32) + 8 cycles apart, which its bound
+checker holds. The watchdog counts while the engine loads and iterates, and a decision in the
+cycle of the expiry wins. An abort returns ``ST_ABORTED`` with class not run and ``res_iters``
+equal to the trace beats already given, also when an outcome was waiting to be returned. An
+uncorrectable row and an all-zero input report 0 iterations. ``trace_u`` and ``trace_x`` are 0 at
+and past N, and ``trace_u`` is 0 at frozen positions.
 
 12. Scheduler changes for BP and watchdogs
 ==========================================
 
-``tmg_bsched`` gains a BP port set beside the SCL one: ``bp_next_free``,
-``bp_next_discard_pulse``, ``bp_job_*`` (the job ports of ``tmg_bp``, directions reversed),
-``bp_res_*`` and ``bp_abort_pulse``. It also takes ``wdog_scl`` and gives ``scl_wdog_pulse``.
-The SCL watchdog lives in the scheduler: it counts the cycles of the job that SCL accepted,
-and at ``wdog_scl`` it sends ``scl_abort_pulse`` and treats the aborted result as an
-expiry.
+``tmg_bsched`` has a BP port set beside the SCL one, and the SCL watchdog. The new ports are
+given in the following listing.
+
+.. code-block:: verilog
+
+   input  [WDOG_W-1:0]      wdog_scl
+   output                   scl_wdog_pulse
+   input                    bp_next_free
+   output                   bp_next_discard_pulse
+   output                   bp_job_valid
+   input                    bp_job_ready
+   output [SLOT_W-1:0]      bp_job_slot
+   output [LOG2N_W-1:0]     bp_job_log2n
+   output [K_W-1:0]         bp_job_k
+   output [3:0]             bp_job_type
+   output [2:0]             bp_job_rnti_cnt
+   output [4*RNTI_W-1:0]    bp_job_rnti
+   output [1:0]             bp_job_term
+   output [BP_ITER_W-1:0]   bp_job_iter_cap
+   output [BP_SCALE_W-1:0]  bp_job_scale
+   input                    bp_res_valid
+   output                   bp_res_ready
+   input  [7:0]             bp_res_status
+   input                    bp_res_found
+   input  [1:0]             bp_res_rnti_idx
+   input  [BP_ITER_W-1:0]   bp_res_iters
+   input  [BP_CLASS_W-1:0]  bp_res_class
+   input  [PAYLOAD_W-1:0]   bp_res_payload
+   output                   bp_abort_pulse
+
+The SCL watchdog lives in the scheduler. With a job accepted by SCL in cycle a, a result
+offered by cycle a + ``WDOG_SCL`` + 1 is kept; otherwise ``scl_abort_pulse`` and
+``scl_wdog_pulse`` are high in cycle a + ``WDOG_SCL`` + 2, and the result that follows counts as
+the expiry. No expiry is taken while the job's ring is aborting. A BP store error is retried
+from memory and goes back to BP; an SCL store error or expiry is retried and goes back to SCL,
+and BP is not run again.
 
 13. tmg_uci_enc
 ===============
