@@ -4,7 +4,7 @@
 # gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR THREADS DONT_USE LIBERTY..
 # The first Liberty file sets the units, so macro libraries come last. The
 # run exits 1 when a report lacks a section, or when the setup slack of the
-# layout estimate or between registers is negative.
+# layout estimate or of any path group (register and port paths) is negative.
 
 lassign $argv top file_list sdc out_dir threads dont_use
 set libraries [lrange $argv 6 end]
@@ -129,7 +129,7 @@ foreach {kind from to} [list \
   report_checks -from $from -to $to -path_count 1 -digits 1 >> $timing_file
 }
 
-report_estimate -path_count 4 > $estimate_file
+report_estimate -path_count 40 > $estimate_file
 
 # ===========================================================================
 # Checks
@@ -175,10 +175,15 @@ foreach title {endpoints {worst paths} {worst reg2reg} {worst in2reg} {worst reg
   }
   dict set sections $title $body
 }
-set reg2reg_slack "none"
-if {[dict exists $sections {worst reg2reg}]} {
-  regexp {slack (-?[0-9.]+)} [dict get $sections {worst reg2reg}] -> reg2reg_slack
+set group_slacks [dict create]
+foreach kind {reg2reg in2reg reg2out in2out} {
+  set value "none"
+  if {[dict exists $sections "worst $kind"]} {
+    regexp {slack (-?[0-9.]+)} [dict get $sections "worst $kind"] -> value
+  }
+  dict set group_slacks $kind $value
 }
+set reg2reg_slack [dict get $group_slacks reg2reg]
 
 # The layout estimate counts wires, the clock tree and port buffers. A
 # design of macros, registers and tie cells alone has no estimate, and the
@@ -201,11 +206,13 @@ set logic_cells [expr {$cells - [dict size $kept]}]
 if {$estimate_slack eq "none" && $logic_cells > 0} {
   lappend missing "estimate paths"
 }
-set gate_slacks [list $reg2reg_slack]
+# Every path group fails the run on a negative slack, port paths included
+set gate_slacks [dict values $group_slacks]
+if {$ideal_slack ne ""} {
+  lappend gate_slacks $ideal_slack
+}
 if {$estimate_slack ne "none"} {
   lappend gate_slacks $estimate_slack
-} elseif {$ideal_slack ne ""} {
-  lappend gate_slacks $ideal_slack
 }
 
 set summary [open $summary_file w]
@@ -215,6 +222,9 @@ puts $summary "area            $area"
 puts $summary "slack_estimate  $estimate_slack"
 puts $summary "slack_reg2reg   $reg2reg_slack"
 puts $summary "slack_ideal     $ideal_slack"
+foreach kind {in2reg reg2out in2out} {
+  puts $summary [format "slack_%-9s %s" $kind [dict get $group_slacks $kind]]
+}
 puts $summary "missing         [join $missing {, }]"
 close $summary
 
