@@ -210,6 +210,8 @@ module tmg_bp (
   wire [     ROW_W-1:0] ch_wr_row;
   wire [ROW_DATA_W-1:0] ch_wr_data;
   wire                  load_done;
+  wire                  load_finished;
+  reg                   load_finished_reg;
   wire                  load_all_zero;
   wire                  load_error;
   wire                  load_quiet;
@@ -232,11 +234,22 @@ module tmg_bp (
       .ch_wr_valid         (ch_wr_valid),
       .ch_wr_row           (ch_wr_row),
       .ch_wr_data          (ch_wr_data),
-      .done                (load_done),
+      .done                (load_finished),
       .all_zero            (load_all_zero),
       .uncorrectable       (load_error),
       .quiet               (load_quiet)
   );
+
+  // The load ends once per job, so its level is taken as a one-cycle event
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_finished_reg <= 1'b0;
+    end else begin
+      load_finished_reg <= load_finished;
+    end
+  end
+
+  assign load_done = load_finished && !load_finished_reg;
 
   // ===========================================================================
   // Message core

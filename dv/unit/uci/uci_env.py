@@ -381,10 +381,20 @@ class UciBench:
         return (not self.jobs and self.current is None and not self.active and not self.beats
                 and not self.responses and self.open_write is None)
 
-    async def run_until_idle(self, limit=200_000):
+    def progress(self):
+        return (len(self.jobs), id(self.current), len(self.active), len(self.beats),
+                len(self.responses))
+
+    async def run_until_idle(self, limit=20_000):
+        """Runs until every job is done; fails after `limit` cycles in which
+        nothing moved (the largest job takes under 1,000 cycles)."""
         start = self.cycle
+        seen = self.progress()
         while not self.idle():
             await RisingEdge(self.dut.clk)
+            now = self.progress()
+            if now != seen:
+                seen, start = now, self.cycle
             assert self.cycle - start <= limit, (
                 f"no progress in {limit} cycles: {len(self.active)} active, {len(self.jobs)} "
                 f"queued, {len(self.beats)} read beats, {len(self.responses)} responses")
