@@ -6,7 +6,7 @@ import numpy as np
 
 from tmg_model import bp, codecon, ratercv
 from tmg_model.bp_target import SETTINGS as CHOSEN
-from tmg_model.layout import TYPE_DCI
+from tmg_model.layout import TYPE_DCI, Descriptor
 
 # Es/N0 in dB where the list-8 decoder reaches BLER 1e-3 for DCI K = 64, from
 # the BP target's short run (QPSK, LLR bytes at scale 4)
@@ -18,6 +18,9 @@ def bp_fields(settings=CHOSEN, **override):
     """Descriptor fields of a job with BP on."""
     fields = dict(bp_en=1, term=settings.term, bp_iter=settings.iter_cap,
                   bp_scale=settings.scale)
+    unknown = set(override) - set(Descriptor.__dataclass_fields__)
+    if unknown:
+        raise ValueError(f"not descriptor fields: {sorted(unknown)}")
     fields.update(override)
     return fields
 

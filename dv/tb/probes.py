@@ -16,13 +16,16 @@ class ReadWatch:
         end = start + max(length, 1) - 1
         self.last_beat = end - end % BEAT_BYTES
         self.ar_cycle = None
+        self.ar_cycles = []
         self.last_cycle = None
         monitor.ar_listeners.append(self._on_ar)
         monitor.read_done_listeners.append(self._on_done)
 
     def _on_ar(self, address, beats, cycle):
-        if self.ar_cycle is None and address <= self.first_beat < address + BEAT_BYTES * beats:
-            self.ar_cycle = cycle
+        if address <= self.first_beat < address + BEAT_BYTES * beats:
+            self.ar_cycles.append(cycle)
+            if self.ar_cycle is None:
+                self.ar_cycle = cycle
 
     def _on_done(self, burst, cycle):
         if burst.address <= self.last_beat < burst.address + BEAT_BYTES * burst.beats:

@@ -170,8 +170,6 @@ def test_scaling_changes_the_messages():
                                   (20, 54)])
 @pytest.mark.parametrize("term", [bp.TERM_G, bp.TERM_CRC, bp.TERM_BOTH])
 def test_noise_free_dci_resolves(A, E, term):
-    if A + 24 > E:
-        pytest.skip("K > E is rejected by the field checks")
     rng = np.random.default_rng(SEED + A + E)
     tables = dci_tables(A, E)
     payload = rng.integers(0, 2, (3, A)).astype(np.uint8)

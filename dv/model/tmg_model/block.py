@@ -99,6 +99,8 @@ UNIT_REGS = {
 READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
 
 SIZE_MIN = 2
+# the scan reads the key fields and RNTIs of a descriptor, words 0 to 7
+SCAN_BYTES = 32
 SIZE_MAX = 1024
 COUNTER_MAX = 0xFFFFFFFF
 
@@ -514,10 +516,11 @@ class BlockModel:
     def _fetch_all(self, ring):
         """Descriptors from CI to PI, with their ring index and fetch status.
 
-        An occasion-start descriptor that passes its checks is followed at
-        once by the scan, one read of each of its OCC_CNT descriptors; its
-        members' fetches come after. Returns the fetched list and the scan
-        response of every scanned position.
+        An occasion-start descriptor that passes its checks is followed by
+        the scan, one read of the key fields and RNTIs (words 0 to 7) of each
+        of its OCC_CNT descriptors. The order of scan reads and member fetches
+        is not seen in any record, so the model reads the scan first. Returns
+        the fetched list and the scan response of every scanned position.
         """
         state = self.rings[ring]
         fetched = []
@@ -542,7 +545,7 @@ class BlockModel:
             if starts:
                 for offset in range(desc.occ_cnt):
                     member = state.base + DESC_BYTES * ((index + offset) % state.size)
-                    scanned[position + offset] = self._read(member, DESC_BYTES)[1]
+                    scanned[position + offset] = self._read(member, SCAN_BYTES)[1]
                 scan_end = position + desc.occ_cnt
         return fetched, scanned
 

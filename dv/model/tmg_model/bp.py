@@ -11,7 +11,7 @@ jobs of one code and is used for error-rate sweeps. Both give the same
 messages, decisions, classes and iteration counts.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -28,6 +28,7 @@ CHANNEL_MAX = 31
 SCALE_ONE = 16
 SHIFT_MAX = 2
 ITER_MAX = 63
+THRESHOLD_MAX = 63
 
 TERM_G = 0
 TERM_CRC = 1
@@ -298,6 +299,9 @@ def _validate(settings):
         raise ValueError(f"TERM {settings.term} is reserved")
     if not 1 <= settings.iter_cap <= ITER_MAX:
         raise ValueError(f"BP_ITER {settings.iter_cap} outside 1..{ITER_MAX}")
+    for name in ("stable", "osc", "noprog"):
+        if not 0 <= getattr(settings, name) <= THRESHOLD_MAX:
+            raise ValueError(f"{name} threshold outside 0..{THRESHOLD_MAX}")
 
 
 def bp_decode(llr6, tables, rntis=(), settings=None, **overrides):
@@ -308,9 +312,7 @@ def bp_decode(llr6, tables, rntis=(), settings=None, **overrides):
     ``BpSettings`` or keywords (term, iter_cap, scale, shift, stable, osc,
     noprog).
     """
-    settings = settings or BpSettings()
-    if overrides:
-        settings = BpSettings(**{**settings.__dict__, **overrides})
+    settings = replace(settings or BpSettings(), **overrides)
     _validate(settings)
     targets = _targets(tables, list(rntis))
     N, K = tables.N, tables.K
@@ -447,9 +449,7 @@ def _column_matrix(tables):
 
 def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
     """BP pass of many jobs of one code; llr6 has shape (jobs, N). No trace."""
-    settings = settings or BpSettings()
-    if overrides:
-        settings = BpSettings(**{**settings.__dict__, **overrides})
+    settings = replace(settings or BpSettings(), **overrides)
     _validate(settings)
     targets = np.array(_targets(tables, list(rntis)), dtype=np.int64)
     K = tables.K
