@@ -41,14 +41,17 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test model-test scl-latency bler bler-short elab mutants mutants-ci ci no-builds FORCE
+.PHONY: help lint test model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
 	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
-	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200)"
+	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level"
+	@echo "occasion    48-candidate occasion cycles at the top level (target 61,440)"
+	@echo "bp-target   BP resolution share and iterations at the SCL BLER 1e-3 point"
+	@echo "bp-target-short  the same with fewer codewords (run by ci)"
 	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
 	@echo "bler-short  the same with fewer codewords (run by ci)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -101,10 +104,30 @@ mutants-ci:
 # SCL latency
 # ---------------------------------------------------------------------------
 # The unit run counts from the job offer, which follows the last LLR stored,
-# to the result, and fails above 1,200 cycles.
+# to the result, and fails above 1,200 cycles. The top-level run counts from
+# the last read beat of the job's LLR buffer to the address of its record,
+# with BP off and then with BP on.
 scl-latency:
-	$(PYTHON) dv/run_tests.py scl_latency
+	$(PYTHON) dv/run_tests.py scl_latency top_latency
 	@grep -h "SCL latency" build/runs/scl_latency/run.log | sed 's/.*SCL latency/SCL latency/'
+	@grep -h "SCL latency top" build/runs/top_latency/run.log | sed 's/.*SCL latency top/SCL latency top/'
+
+# ---------------------------------------------------------------------------
+# Occasion and BP targets
+# ---------------------------------------------------------------------------
+# A 48-candidate occasion at the top level, grouped and ungrouped, over three
+# seeds (target 61,440 cycles); ci runs the first seed within make test.
+occasion:
+	$(PYTHON) dv/run_tests.py --tag occasion_target
+	@grep -h "occasion cycles" build/runs/top_occasion_target*/run.log | sed 's/.*occasion cycles/occasion cycles/'
+
+# Share of DCIs that BP resolves at the SCL BLER 1e-3 point, on the bit-exact
+# model (target 80 % with at most 8 iterations on average).
+bp-target:
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target
+
+bp-target-short:
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
