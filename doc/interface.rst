@@ -311,6 +311,8 @@ Bits   Field         Description
 9:0    ``WHERE``     Store: slot in bits 7:5, row in bits 4:0. Cache: entry in bits 5:0
 =====  ============  =================================================================
 
+Every row that a loader reads with an error counts one event, so one load of a slot can
+count several, and rows read after an uncorrectable one in the same load may count too.
 The error unit registers every event once, so a count, ``ECC_FIRST`` and the interrupt
 cause follow the error by one cycle, and an event in the setup or access cycle of a
 clearing write is counted after the clear. A write with ``PSTRB`` of zero clears nothing,
@@ -497,7 +499,8 @@ copies the group's outcome (``STATUS`` ``OK`` or ``NOT_FOUND``, ``ENGINE``, ``BP
 holding the leader's ring index. Every member's record, the leader's included, reports
 ``FOUND`` only when the matched RNTI is in its own list, with ``RNTI_IDX`` its index in its
 own list (the lowest index where it appears); otherwise it reports ``NOT_FOUND`` with
-``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0.
+``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0. A filtered record keeps ``ENGINE``, ``BP_ITERS``, ``BP_CLASS``,
+``RETRIED`` and ``METRIC`` of the outcome.
 
 A follower is decoded as a job of its own, with its own RNTIs and ``FOLLOWER`` 0, when its
 leader has no decode outcome (the leader's record has any status other than ``OK`` and
