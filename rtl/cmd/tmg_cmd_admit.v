@@ -306,7 +306,6 @@ module tmg_cmd_admit (
   reg  [    UNION_W-1:0] union_reg;
   reg  [    COUNT_W-1:0] union_count_reg;
   reg  [      JOB_W-1:0] send_data_reg;
-  reg  [    ENTRY_W-1:0] send_entry_reg;
   reg                    fallback_reg;
   wire [            1:0] role;
   wire [RING_SIZE_W-1:0] leader_sum;
@@ -314,13 +313,15 @@ module tmg_cmd_admit (
   reg  [      JOB_W-1:0] stored_job;
   wire                   starts_occasion;
   wire                   fallback_sent;
+  wire                   fallback_dropped;
 
   assign role = in_occasion_reg ? role_reg : ROLE_NONE;
   assign leader_sum = {1'b0, occasion_index_reg} + {{(RING_SIZE_W - OCC_W) {1'b0}}, leader_reg};
   assign leader_index = (leader_sum >= size) ? leader_sum[RING_IDX_W-1:0] - size[RING_IDX_W-1:0] :
       leader_sum[RING_IDX_W-1:0];
   assign starts_occasion = !in_occasion_reg && item_job && item_occ_start && !aborting;
-  assign fallback_sent = (admit_state_reg == ADMIT_FALLBACK_SEND) && send_ready && !aborting;
+  assign fallback_sent = (admit_state_reg == ADMIT_FALLBACK_SEND) && send_ready;
+  assign fallback_dropped = (admit_state_reg == ADMIT_FALLBACK_READ) && aborting;
   assign item_take = (admit_state_reg == ADMIT_DECIDE);
 
   always @(*) begin
@@ -370,8 +371,8 @@ module tmg_cmd_admit (
             occasion_index_reg <= item_index;
           end
         end
-        ADMIT_LOOKUP:        admit_state_reg <= ADMIT_UNION;
-        ADMIT_UNION:         admit_state_reg <= ADMIT_DECIDE;
+        ADMIT_LOOKUP: admit_state_reg <= ADMIT_UNION;
+        ADMIT_UNION:  admit_state_reg <= ADMIT_DECIDE;
         ADMIT_DECIDE: begin
           if (in_occasion_reg) begin
             position_reg <= position_reg + 1'b1;
@@ -386,14 +387,22 @@ module tmg_cmd_admit (
             admit_state_reg <= ADMIT_IDLE;
           end
         end
+        // An offer is held until taken, also when the ring starts to abort
+        // meanwhile. The scheduler then ends the job as aborted.
         ADMIT_SEND: begin
-          if (aborting || send_ready) begin
+          if (send_ready) begin
             admit_state_reg <= ADMIT_IDLE;
           end
         end
-        ADMIT_FALLBACK_READ: admit_state_reg <= ADMIT_FALLBACK_SEND;
+        ADMIT_FALLBACK_READ: begin
+          if (aborting) begin
+            admit_state_reg <= ADMIT_IDLE;
+          end else begin
+            admit_state_reg <= ADMIT_FALLBACK_SEND;
+          end
+        end
         default: begin
-          if (aborting || send_ready) begin
+          if (send_ready) begin
             admit_state_reg <= ADMIT_IDLE;
           end
         end
@@ -414,7 +423,6 @@ module tmg_cmd_admit (
       union_count_reg <= lookup_rnti_count;
     end
     if (admit_state_reg == ADMIT_DECIDE) begin
-      send_entry_reg <= item_entry;
       send_data_reg <= stored_job;
       send_data_reg[J_ROB_LSB+:ROB_W] <= {{(ROB_W - ENTRY_W) {1'b0}}, item_entry};
       if (role == ROLE_LEADER) begin
@@ -423,7 +431,6 @@ module tmg_cmd_admit (
       end
     end
     if (admit_state_reg == ADMIT_FALLBACK_READ) begin
-      send_entry_reg <= rob_head_entry;
       send_data_reg <= stored_job;
       send_data_reg[J_ROB_LSB+:ROB_W] <= {{(ROB_W - ENTRY_W) {1'b0}}, rob_head_entry};
     end
@@ -472,7 +479,7 @@ module tmg_cmd_admit (
         end
         default: begin
           // The admission path sends the job, or gives it up on an abort
-          if (fallback_sent || (admit_state_reg == ADMIT_FALLBACK_SEND && aborting)) begin
+          if (fallback_sent || fallback_dropped) begin
             follow_state_reg <= FOLLOW_IDLE;
             fallback_reg     <= 1'b0;
           end
@@ -527,7 +534,7 @@ module tmg_cmd_admit (
           if (cache_rd_done_pulse && cache_rd_complete) begin
             resolved_reg[entry] <= 1'b1;
           end
-          if (fallback_sent || (admit_state_reg == ADMIT_FALLBACK_SEND && aborting)) begin
+          if (fallback_sent || fallback_dropped) begin
             follows_reg[entry] <= 1'b0;
           end
         end
@@ -613,20 +620,18 @@ module tmg_cmd_admit (
   assign lookup_position = position_reg;
   assign lookup_group = leader_reg;
 
-  assign send_valid = ((admit_state_reg == ADMIT_SEND) || (admit_state_reg == ADMIT_FALLBACK_SEND))
-      && !aborting;
+  assign send_valid = (admit_state_reg == ADMIT_SEND) || (admit_state_reg == ADMIT_FALLBACK_SEND);
   assign send_data = send_data_reg;
 
   // Entries that are not sent leave the waiting state here
   assign release_valid = (admit_state_reg == ADMIT_DECIDE && (!item_job ? 1'b0 :
-      (aborting || role == ROLE_FOLLOWER))) ||
-      (admit_state_reg == ADMIT_SEND && aborting) ||
-      (admit_state_reg == ADMIT_FALLBACK_SEND && aborting);
-  assign release_entry = (admit_state_reg == ADMIT_DECIDE) ? item_entry :
-      (admit_state_reg == ADMIT_SEND) ? send_entry_reg : rob_head_entry;
+      (aborting || role == ROLE_FOLLOWER))) || fallback_dropped;
+  assign release_entry = (admit_state_reg == ADMIT_DECIDE) ? item_entry : rob_head_entry;
   assign release_abort = !(admit_state_reg == ADMIT_DECIDE && !aborting);
-  assign resend_valid = fallback_sent;
-  assign resend_entry = send_entry_reg;
+  // A follower sent on its own waits again from the start of its offer, so
+  // an abort during the offer marks it like any job at the scheduler.
+  assign resend_valid = (admit_state_reg == ADMIT_FALLBACK_READ) && !aborting;
+  assign resend_entry = rob_head_entry;
 
   assign cache_wr_valid = retire && leads_reg[rob_head_entry];
   assign cache_wr_entry = leader_position_reg[rob_head_entry];

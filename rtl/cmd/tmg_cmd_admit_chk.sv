@@ -88,8 +88,12 @@ module tmg_cmd_admit_chk #(
   // ===========================================================================
   // Jobs
   // ===========================================================================
+  // An abort does not withdraw an offer
   a_send_hold :
-  assert property (send_valid && !send_ready && !aborting |=> send_valid && $stable(send_data));
+  assert property (send_valid && !send_ready |=> send_valid && $stable(send_data));
+
+  a_no_offer_after_abort :
+  assert property ($rose(send_valid) |-> !$past(aborting));
 
   a_send_admitted :
   assert property (send_valid |-> admitted[send_data[J_ROB_LSB+:ENTRY_W]]);

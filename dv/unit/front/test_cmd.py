@@ -8,8 +8,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from front_env import (
-    AXI_DECERR, AXI_SLVERR, RESULT_FIELDS, Apb, DescReader, Memory, RecordWriter, Scheduler,
-    Watchdog, cycles, job_result, pack, read, reset, start_clock,
+    AXI_DECERR, AXI_SLVERR, JOB_FIELDS, RESULT_FIELDS, Apb, DescReader, Memory, RecordWriter,
+    Scheduler, Watchdog, cycles, job_result, pack, read, reset, start_clock, unpack,
 )
 from front_spec import (
     ABORTED, CHECK_CODES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, DCI,
@@ -702,6 +702,87 @@ async def test_abort_meets_result(dut):
     check_records(firmware, scheduler, aborted={(NP, 1)})
     assert await apb.read(addr("STATUS")) & STATUS_NP_DRAINED
     assert await apb.read(addr("IRQ_STATUS")) & IRQ_NP_DRAINED
+    watchdog.check()
+
+
+class OfferMonitor:
+    """Watches the admission's job offer to the command processor's job
+    register: once offered, a job stays offered with the same payload until
+    it is taken."""
+
+    def __init__(self, dut):
+        self.admit = dut.u_cmd.u_admit
+        self.dut = dut
+        self.offers = []
+        self.held_aborting = 0
+        self.errors = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        admit = self.admit
+        waiting = None
+        while True:
+            await FallingEdge(self.dut.clk)
+            if not read(self.dut.rst_n):
+                waiting = None
+                continue
+            valid = read(admit.send_valid)
+            data = read(admit.send_data) if valid else None
+            if waiting is not None:
+                if not valid:
+                    self.errors.append(f"offer withdrawn, abort_hp {read(self.dut.abort_hp)}")
+                elif data != waiting:
+                    self.errors.append("offer payload changed before it was taken")
+            if valid and waiting is None:
+                self.offers.append(unpack(data, JOB_FIELDS))
+            if valid and read(self.dut.abort_hp):
+                self.held_aborting += 1
+            waiting = data if valid and not read(admit.send_ready) else None
+
+
+@cocotb.test()
+async def test_abort_with_offer_waiting(dut):
+    """An abort of the high-priority ring while an admitted job is offered
+    and the scheduler takes nothing: the offer stays up with its payload
+    until taken, every accepted job completes as ABORTED, and the ring
+    drains."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 60000, SEED + 10)
+    source = Source(rng)
+    monitor = OfferMonitor(dut)
+    scheduler.ready_rate = 0.0
+    await firmware.setup()
+    await firmware.post(HP, [source.dci(link=0, term=1) for _ in range(5)])
+
+    # The job register holds one job and the admission offers the next
+    admit = dut.u_cmd.u_admit
+    steady = 0
+    while steady < 8:
+        await cycles(dut, 1)
+        steady = steady + 1 if read(dut.job_valid) and read(admit.send_valid) else 0
+    offered = monitor.offers[-1]
+
+    await apb.write(addr("CTRL"), CTRL_NP_EN | CTRL_HP_ABORT)
+    assert await apb.read(addr("STATUS")) & STATUS_HP_ABORTING
+    await cycles(dut, 30)
+    assert read(admit.send_valid) == 1, "offer withdrawn by the abort"
+    assert monitor.held_aborting >= 30, f"offer held {monitor.held_aborting} cycles in the abort"
+    scheduler.ready_rate = 0.7
+
+    while not await apb.read(addr("STATUS")) & STATUS_HP_DRAINED:
+        await cycles(dut, 10)
+    fetched = len(reader.requests[0])
+    await firmware.wait_records(fetched)
+    await cycles(dut, 50)
+    assert not monitor.errors, monitor.errors[:4]
+    sent = [(job["ROB"], job["IN_ADDR"]) for job in scheduler.jobs]
+    assert (offered["ROB"], offered["IN_ADDR"]) in sent, "held offer never reached the scheduler"
+    aborted = {(HP, seq) for seq in range(fetched)
+               if expected_check(firmware.posted[HP][seq][0], HP,
+                                 firmware.posted[HP][seq][2]) is None}
+    assert len(aborted) >= 3
+    statuses = check_records(firmware, scheduler, aborted=aborted, fetched={HP: fetched, NP: 0})
+    assert statuses.get(ABORTED, 0) == len(aborted)
     watchdog.check()
 
 

@@ -13,11 +13,14 @@ from front_spec import (
     ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE, STATUS_HP_DRAINED,
     addr, expected_check,
 )
-from test_cmd import Firmware, Source, check_record_writes, check_records, hp_plan, start_env
+from test_cmd import (
+    Firmware, OfferMonitor, Source, check_record_writes, check_records, hp_plan, start_env,
+)
 
 SEED = 71
 CQ_BASE = 0x12_7800_0020
 POOL = (0x1111, 0x2222, 0x3333, 0x4444, 0x5555, 0x6666, 0x7777)
+FOLLOW_SEND = 2
 
 
 # ---------------------------------------------------------------------------
@@ -425,6 +428,73 @@ async def flip_three(dut):
     word = read(macro.mem[0])
     macro.mem[0].value = word ^ (1 << 70) ^ (1 << 80) ^ (1 << 90)
 
+
+@cocotb.test()
+async def test_abort_with_fallback_waiting(dut):
+    """A follower sent to decode alone after an uncorrectable cache read is
+    offered while the job register holds a normal job and the scheduler
+    takes nothing; an abort then keeps the offer up until it is taken, the
+    follower completes as ABORTED and its leader keeps its result."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 12)
+    offers = OfferMonitor(dut)
+    source = Source(rng)
+    await firmware.setup()
+    for _ in range(200):
+        template = source.dci(link=0)
+        probe = dict(IN_ADDR=template.in_addr, CCE=template.cce, RNTI_CNT=2,
+                     RNTI=0x2222_1111)
+        result = job_result(probe)
+        if result["FOUND"] and result["RNTI_IDX"] == 0:
+            break
+    else:
+        raise AssertionError("no buffer for which the scheduler model finds RNTI 0")
+    candidates = [member(source, template, [0x1111]), member(source, template, [0x1111, 0x2222])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = 2
+    dut.cache_inject_arm.value = 1
+    dut.inject_bit0.value = 17
+    dut.inject_bit1.value = 250
+    dut.inject_double.value = 1
+    scheduler.hold = True
+    await firmware.post(HP, candidates)
+    while not scheduler.jobs:
+        await cycles(dut, 1)
+
+    # A normal job fills the job register, then the leader's result returns
+    scheduler.ready_rate = 0.0
+    normal = source.pbch(rnti_cnt=1, e=864)
+    assert expected_check(normal, NP, 1) is None
+    await firmware.post(NP, [normal])
+    while not read(dut.job_valid):
+        await cycles(dut, 1)
+    scheduler.release(1)
+
+    # The follower's own job waits behind the normal one
+    admit = dut.u_cmd.u_admit
+    steady = 0
+    while steady < 8:
+        await cycles(dut, 1)
+        offering = read(admit.send_valid) and read(admit.follow_state_reg) == FOLLOW_SEND
+        steady = steady + 1 if offering else 0
+    offered = offers.offers[-1]
+    assert offered["INDEX"] == 1, f"offer of index {offered['INDEX']}, not the follower"
+
+    await apb.write(addr("CTRL"), CTRL_NP_EN | CTRL_HP_ABORT)
+    await cycles(dut, 30)
+    assert read(admit.send_valid) == 1, "follower offer withdrawn by the abort"
+    assert offers.held_aborting >= 30
+    dut.cache_inject_arm.value = 0
+    scheduler.ready_rate = 0.7
+    scheduler.hold = False
+
+    while not await apb.read(addr("STATUS")) & STATUS_HP_DRAINED:
+        await cycles(dut, 10)
+    await finish(dut, firmware, 3)
+    assert not offers.errors, offers.errors[:4]
+    assert sorted(job["INDEX"] for job in scheduler.jobs if job["RING"] == HP) == [0, 1]
+    check_records(firmware, scheduler, aborted={(HP, 1)})
+    watchdog.check()
 
 
 @cocotb.test()
