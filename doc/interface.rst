@@ -175,10 +175,10 @@ Address    Name              Access  Reset        Description
 0x068      ``CQ_SIZE``       RW      0            Entries, 2 to 1024
 0x06C      ``CQ_PI``         RO      0            Next record slot (written by the block)
 0x070      ``CQ_CI``         RW      0            Consumer index (written by firmware)
-0x080      ``BP_SHIFT``      RW      1            BP input shift, 0 to 2 (bits 1:0)
+0x080      ``BP_SHIFT``      RW      0            BP input shift, 0 to 2 (bits 1:0)
 0x084      ``BP_STABLE``     RW      2            ``STABLE_ITERS``, bits 5:0
 0x088      ``BP_OSC``        RW      2            ``OSC_REPEATS``, bits 5:0
-0x08C      ``BP_NOPROG``     RW      4            ``NO_PROGRESS_ITERS``, bits 5:0
+0x08C      ``BP_NOPROG``     RW      5            ``NO_PROGRESS_ITERS``, bits 5:0
 0x090      ``WDOG_BP``       RW      0x02000      BP watchdog limit in cycles, bits 19:0
 0x094      ``WDOG_SCL``      RW      0x02000      SCL watchdog limit in cycles, bits 19:0
 0x098      ``WDOG_UCI``      RW      0x10000      UCI watchdog limit in cycles, bits 19:0
@@ -290,6 +290,15 @@ rule off. The engines sample these registers when they accept a job. Each watchd
 the cycles of the job that its engine has accepted, and its reset value covers the longest
 legal job of that engine (for BP, 63 iterations at N = 512 and the load). A limit of 0 makes
 every job expire at once.
+
+The reset values of the BP registers, with the descriptor settings ``TERM`` CRC, ``BP_ITER``
+20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. At the Es/N0
+where list-8 SCL reaches BLER 1e-3 for DCI with K = 64 (-0.25 dB for E = 216, -6.68 dB for
+E = 864, QPSK over AWGN), BP resolves 92.3 % and 81.2 % of the transmitted DCIs with a mean
+of 4.83 and 6.80 iterations, and a candidate of noise alone ends after 9.6 and 9.3 iterations
+on average, through the no-progress rule (``make bp-target``, 100,000 codewords per SCL point
+and 20,000 DCIs at each crossing). A scale of 10 or less, a shift above 0 or the mode both
+resolves fewer than 80 % at E = 864.
 
 3.7 Error unit
 --------------

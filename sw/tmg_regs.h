@@ -44,10 +44,10 @@
 #define TMG_ID_VALUE            0x544D4701u
 
 /* Reset values */
-#define TMG_BP_SHIFT_RESET      0x1u
+#define TMG_BP_SHIFT_RESET      0x0u
 #define TMG_BP_STABLE_RESET     0x2u
 #define TMG_BP_OSC_RESET        0x2u
-#define TMG_BP_NOPROG_RESET     0x4u
+#define TMG_BP_NOPROG_RESET     0x5u
 #define TMG_WDOG_BP_RESET       0x02000u
 #define TMG_WDOG_SCL_RESET      0x02000u
 #define TMG_WDOG_UCI_RESET      0x10000u

@@ -87,10 +87,10 @@ IRQ_MASK = 0xFF
 
 # unit-owned registers: (reset, writable mask, unit)
 UNIT_REGS = {
-    REG_BP_SHIFT:   (1,       0x3,     "bp"),
+    REG_BP_SHIFT:   (0,       0x3,     "bp"),
     REG_BP_STABLE:  (2,       0x3F,    "bp"),
     REG_BP_OSC:     (2,       0x3F,    "bp"),
-    REG_BP_NOPROG:  (4,       0x3F,    "bp"),
+    REG_BP_NOPROG:  (5,       0x3F,    "bp"),
     REG_WDOG_BP:    (0x02000, 0xFFFFF, "bp"),
     REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
     REG_WDOG_UCI:   (0x10000, 0xFFFFF, "uci"),

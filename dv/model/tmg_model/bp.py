@@ -54,10 +54,10 @@ ST_OK = 0x00
 ST_NOT_FOUND = 0x01
 
 # Register reset values
-RESET_SHIFT = 1
+RESET_SHIFT = 0
 RESET_STABLE = 2
 RESET_OSC = 2
-RESET_NOPROG = 4
+RESET_NOPROG = 5
 
 
 @dataclass(frozen=True)
