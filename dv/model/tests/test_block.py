@@ -56,7 +56,7 @@ def test_registers():
     assert model.apb_write(0x068, 8) == 1
     model.apb_write(0x004, 0)
     assert model.apb_write(0x068, 8) == 0
-    assert model.apb_read(0x080) == (1, 0)
+    assert model.apb_read(0x080) == (0, 0)
     model.apb_write(0x080, 2)
     assert model.apb_read(0x080) == (2, 0)
     model.apb_write(0x094, 0xFFFFFFFF, strb=0x1)
