@@ -22,6 +22,9 @@ module tmg_dma_split #(
     output wire                   active
 );
 
+  localparam integer PAGE_LO_W = 8;
+  localparam integer PAGE_HI_W = BEAT_ADDR_W - PAGE_LO_W;
+
   reg                    active_reg;
   reg                    active_next;
   reg                    sized_reg;
@@ -31,8 +34,9 @@ module tmg_dma_split #(
   reg  [    BEATS_W-1:0] remain_reg;
   reg  [    BEATS_W-1:0] remain_next;
   reg  [            4:0] len_reg;
-  reg  [BEAT_ADDR_W-1:0] step_addr_reg;
-  reg  [BEAT_ADDR_W-1:0] step_addr_next;
+  reg  [  PAGE_HI_W-1:0] addr_hi_inc_reg;
+  reg  [    PAGE_LO_W:0] step_low_reg;
+  reg  [    PAGE_LO_W:0] step_low_next;
   reg  [    BEATS_W-1:0] step_remain_reg;
   reg  [    BEATS_W-1:0] step_remain_next;
   reg  [            4:0] len_next;
@@ -42,6 +46,7 @@ module tmg_dma_split #(
   reg                    last_next;
   reg                    load_ready_reg;
 
+  wire [BEAT_ADDR_W-1:0] step_addr;
   wire                   load;
   wire                   take;
   wire [            4:0] page_room;
@@ -64,7 +69,7 @@ module tmg_dma_split #(
     addr_next   = addr_reg;
     remain_next = remain_reg;
     len_next    = len_reg;
-    step_addr_next   = step_addr_reg;
+    step_low_next    = step_low_reg;
     step_remain_next = step_remain_reg;
     len_m1_next = len_m1_reg;
     last_next   = last_reg;
@@ -78,11 +83,11 @@ module tmg_dma_split #(
       len_next    = len_calc;
       len_m1_next = len_calc[3:0] - 4'd1;
       last_next   = fits_page;
-      step_addr_next   = addr_reg + {{(BEAT_ADDR_W - 5) {1'b0}}, len_calc};
+      step_low_next    = {1'b0, addr_reg[PAGE_LO_W-1:0]} + {{(PAGE_LO_W - 4) {1'b0}}, len_calc};
       step_remain_next = remain_reg - {{(BEATS_W - 5) {1'b0}}, len_calc};
     end else if (take) begin
       sized_next  = 1'b0;
-      addr_next   = step_addr_reg;
+      addr_next   = step_addr;
       remain_next = step_remain_reg;
       if (last_reg) begin
         active_next = 1'b0;
@@ -102,6 +107,19 @@ module tmg_dma_split #(
     end
   end
 
+  // Next burst address
+  // A burst never crosses a page, so the page number only increments on a
+  // carry out of the low bits. The increment is taken from a register that
+  // follows addr_reg, which keeps the wide add out of the sizing cycle.
+  assign step_addr = {
+    step_low_reg[PAGE_LO_W] ? addr_hi_inc_reg : addr_reg[BEAT_ADDR_W-1:PAGE_LO_W],
+    step_low_reg[PAGE_LO_W-1:0]
+  };
+
+  always @(posedge clk) begin
+    addr_hi_inc_reg <= addr_reg[BEAT_ADDR_W-1:PAGE_LO_W] + {{(PAGE_HI_W - 1) {1'b0}}, 1'b1};
+  end
+
   // The next burst's address and remainder are formed while it is sized, so
   // that the handshake only selects them.
   always @(posedge clk) begin
@@ -111,7 +129,7 @@ module tmg_dma_split #(
       len_reg         <= 5'd0;
       len_m1_reg      <= 4'd0;
       last_reg        <= 1'b0;
-      step_addr_reg   <= {BEAT_ADDR_W{1'b0}};
+      step_low_reg    <= {(PAGE_LO_W + 1) {1'b0}};
       step_remain_reg <= {BEATS_W{1'b0}};
     end else begin
       addr_reg        <= addr_next;
@@ -119,7 +137,7 @@ module tmg_dma_split #(
       len_reg         <= len_next;
       len_m1_reg      <= len_m1_next;
       last_reg        <= last_next;
-      step_addr_reg   <= step_addr_next;
+      step_low_reg    <= step_low_next;
       step_remain_reg <= step_remain_next;
     end
   end

@@ -46,22 +46,30 @@ module tmg_scl_leaf #(
   // ===========================================================================
   // Capture and hard decisions
   // ===========================================================================
-  reg [PES*LLR_W-1:0] llr_reg;
-  reg [      PES-1:0] lane_mask_reg;
+  // The mask is applied at capture into a negative and a positive flag per
+  // lane. The mask is the same for every path, so a register of the mask
+  // alone would be shared by all paths and its fan-out would slow the costs.
+  reg  [PES*LLR_W-1:0] llr_reg;
+  reg  [      PES-1:0] negative_reg;
+  reg  [      PES-1:0] positive_reg;
+  wire [      PES-1:0] capture_sign;
   genvar lane;
+
+  generate
+    for (lane = 0; lane < PES; lane = lane + 1) begin : g_sign
+      assign capture_sign[lane] = capture_data[lane*LLR_W+LLR_W-1];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (capture) begin
-      llr_reg       <= capture_data;
-      lane_mask_reg <= capture_mask;
+      llr_reg      <= capture_data;
+      negative_reg <= capture_mask & capture_sign;
+      positive_reg <= capture_mask & ~capture_sign;
     end
   end
 
-  generate
-    for (lane = 0; lane < FAST; lane = lane + 1) begin : g_hard
-      assign hard[lane] = llr_reg[lane*LLR_W+LLR_W-1] && lane_mask_reg[lane];
-    end
-  endgenerate
+  assign hard   = negative_reg[FAST-1:0];
 
   assign parity = ^hard;
 
@@ -82,11 +90,11 @@ module tmg_scl_leaf #(
     for (index = 0; index < PES; index = index + 1) begin
       lane_llr = llr_reg[index*LLR_W+:LLR_W];
       negated  = -lane_llr;
-      if (lane_mask_reg[index] && lane_llr[LLR_W-1]) begin
+      if (negative_reg[index]) begin
         zero_group[(index>>3)*GROUP_W+:GROUP_W] = zero_group[(index>>3)*GROUP_W+:GROUP_W] +
             {{(GROUP_W - LLR_W) {1'b0}}, negated};
       end
-      if (lane_mask_reg[index] && !lane_llr[LLR_W-1]) begin
+      if (positive_reg[index]) begin
         one_group[(index>>3)*GROUP_W+:GROUP_W] = one_group[(index>>3)*GROUP_W+:GROUP_W] +
             {{(GROUP_W - LLR_W) {1'b0}}, lane_llr};
       end

@@ -111,6 +111,32 @@ module tmg_scl_planner #(
     end
   end
 
+  // Leaf base candidates
+  // Every possible next base is formed from registers alone, so the leaf
+  // decision only selects one and no add follows the frozen-set compare.
+  wire [5:0] node_size;
+  wire [9:0] base_plus_size;
+  wire [9:0] base_plus_one;
+  wire [9:0] base_plus_parity;
+  reg  [9:0] base_next;
+
+  assign node_size        = 6'd1 << level_reg[2:0];
+  assign base_plus_size   = base_reg + {4'd0, node_size};
+  assign base_plus_one    = base_reg + 10'd1;
+  assign base_plus_parity = base_reg + {4'd0, node_size - 6'd1};
+
+  always @(*) begin
+    if (rate0) begin
+      base_next = base_reg;
+    end else if (rate1) begin
+      base_next = base_plus_size;
+    end else if (repetition) begin
+      base_next = base_plus_one;
+    end else begin
+      base_next = base_plus_parity;
+    end
+  end
+
   // After a leaf the walk goes on at the right child that starts there
   assign next_position = position_reg + (10'd1 << level_reg);
 
@@ -143,7 +169,7 @@ module tmg_scl_planner #(
     end else if (walking_reg && fifo_ready) begin
       position_reg <= next_position;
       level_reg    <= next_level;
-      base_reg     <= base_reg + {4'd0, count};
+      base_reg     <= base_next;
     end
   end
 
