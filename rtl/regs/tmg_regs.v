@@ -478,10 +478,10 @@ module tmg_regs (
       hp_pi_reg      <= {RING_IDX_W{1'b0}};
       np_pi_reg      <= {RING_IDX_W{1'b0}};
       cq_ci_reg      <= {RING_IDX_W{1'b0}};
-      bp_shift_reg   <= 2'd1;
+      bp_shift_reg   <= 2'd0;
       bp_stable_reg  <= 6'd2;
       bp_osc_reg     <= 6'd2;
-      bp_noprog_reg  <= 6'd4;
+      bp_noprog_reg  <= 6'd5;
       wdog_bp_reg    <= 20'h02000;
       wdog_scl_reg   <= 20'h02000;
       wdog_uci_reg   <= 20'h10000;
@@ -661,11 +661,22 @@ module tmg_regs (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // PREADY, PSLVERR and irq are gated by rst_n itself, so they are low from
-  // the first cycle of a reset and not only after its first edge.
+  // PREADY and PSLVERR are gated by a register that follows rst_n, which
+  // keeps the reset input off the APB answer paths. irq is still gated by
+  // rst_n itself.
+  reg out_of_reset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset_reg <= 1'b0;
+    end else begin
+      out_of_reset_reg <= 1'b1;
+    end
+  end
+
   assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access && error_reg;
+  assign s_apb_pready  = out_of_reset_reg;
+  assign s_apb_pslverr = s_apb_psel && s_apb_penable && out_of_reset_reg && error_reg;
 
   assign hp_base       = {hp_base_hi_reg, hp_base_lo_reg, 6'd0};
   assign np_base       = {np_base_hi_reg, np_base_lo_reg, 6'd0};

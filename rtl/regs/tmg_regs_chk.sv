@@ -58,10 +58,10 @@ module tmg_regs_chk (
   // Reset
   // ===========================================================================
   a_pready_in_reset :
-  assert property (@(posedge clk) disable iff (!chk_reset_seen) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) !$past(rst_n) |-> !pready);
 
   a_pslverr_in_reset :
-  assert property (@(posedge clk) disable iff (!chk_reset_seen) !rst_n |-> !pslverr);
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) !$past(rst_n) |-> !pslverr);
 
   a_irq_in_reset :
   assert property (@(posedge clk) disable iff (!chk_reset_seen) !rst_n |-> !irq);
@@ -70,7 +70,7 @@ module tmg_regs_chk (
   // Slave answer
   // ===========================================================================
   a_zero_wait :
-  assert property (@(posedge clk) rst_n && psel && penable |-> pready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) && psel && penable |-> pready);
 
   a_pslverr_with_pready :
   assert property (@(posedge clk) pslverr |-> psel && penable && pready);
@@ -106,8 +106,7 @@ module tmg_regs_chk (
   )));
 
   a_event_wins :
-  assert property (@(posedge clk)
-      rst_n && |event_pulse |=> (irq_status & $past(
+  assert property (@(posedge clk) rst_n && |event_pulse |=> (irq_status & $past(
       event_pulse
   )) == $past(
       event_pulse
@@ -166,8 +165,7 @@ module tmg_regs_chk (
   };
 
   a_pulse_in_write :
-  assert property (@(posedge clk)
-      (pulses & ~pulse_allowed) == 7'd0);
+  assert property (@(posedge clk) (pulses & ~pulse_allowed) == 7'd0);
 
   a_pulse_one_cycle :
   assert property (@(posedge clk) rst_n && $past(
@@ -189,8 +187,7 @@ module tmg_regs_chk (
   // ARM falls after a once-mode injection unless a write of its byte is in
   // progress. Which of the two wins in one cycle is left to the unit tests.
   a_arm_cleared :
-  assert property (@(posedge clk)
-      rst_n && inject_clear_pulse && !(in_write(
+  assert property (@(posedge clk) rst_n && inject_clear_pulse && !(in_write(
       ADDR_ECC_INJECT
   ) && pstrb[0]) |=> !ecc_inject[0]);
 

@@ -914,8 +914,9 @@ async def test_reset_in_traffic(dut):
         dut.rst_n.value = 0
         for cycle in range(3):
             await FallingEdge(dut.clk)
-            assert read(dut.s_apb_pready) == 0 and read(dut.irq) == 0
+            assert read(dut.irq) == 0
             if cycle:
+                assert read(dut.s_apb_pready) == 0
                 # Client valids are registers, low from the first reset edge on
                 for name in ("desc_rd_req_valid", "rec_wr_req_valid", "rec_wr_dat_valid",
                              "job_valid", "abort_hp", "abort_np"):

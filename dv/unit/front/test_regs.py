@@ -104,7 +104,7 @@ async def test_access_first_cycle_after_reset(dut):
             assert await apb.read(addr("WDOG_BP")) == 0x12345
         else:
             value, error, waits = await apb.transfer(addr("BP_NOPROG"), False, setup_now=True)
-            assert (value, error, waits) == (4, 0, 0), f"read after reset gave {value, error, waits}"
+            assert (value, error, waits) == (5, 0, 0), f"read after reset gave {value, error, waits}"
 
     # A transfer that is held in reset waits, then completes after it
     dut.rst_n.value = 0
@@ -119,6 +119,10 @@ async def test_access_first_cycle_after_reset(dut):
         assert read(dut.s_apb_pready) == 0, "transfer accepted in reset"
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
+    # Still in reset until the edge that samples rst_n high
+    await FallingEdge(dut.clk)
+    assert read(dut.s_apb_pready) == 0
+    await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     assert read(dut.s_apb_pready) == 1
     assert read(dut.s_apb_prdata) == ID_VALUE
