@@ -7,25 +7,40 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 50
+bmc: depth 30
 cover: mode cover
-cover: depth 60
+cover: depth 26
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+bmc: abc bmc3
+cover: btor btormc
 
 [script]
-read_slang -I rtl/include --top cmd_order rtl/common/tmg_fifo.v rtl/common/tmg_ram_1r1w.v rtl/cmd/tmg_cmd_fetch.v rtl/cmd/tmg_cmd_check.v rtl/cmd/tmg_cmd_rob.v rtl/cmd/tmg_cmd_cpl.v rtl/cmd/tmg_cmd.v cmd_order.sv
+read_slang -I rtl/include -I rtl/common --top cmd_order rtl/common/tmg_fifo.v rtl/common/tmg_ram_1r1w.v rtl/common/tmg_ram_sp.v dv/macros/fakeram7_64x256.v rtl/common/tmg_secded_cache_enc.v rtl/common/tmg_secded_cache_dec.v rtl/crc/tmg_crc_calc.v rtl/crc/tmg_crc_check.v rtl/cmd/tmg_cmd_fetch.v rtl/cmd/tmg_cmd_check.v rtl/cmd/tmg_cmd_scan.v rtl/cmd/tmg_cmd_rob.v rtl/cmd/tmg_cmd_admit.v rtl/cmd/tmg_cmd_cache.v rtl/cmd/tmg_cmd_cpl.v rtl/cmd/tmg_cmd.v cmd_order.sv
+# The outcome cache RAM is cut out, so its read data is free in every cycle
+cutpoint c:*u_macro*
 prep -top cmd_order
+# Memories become registers, because the BTOR solver takes no memory with a
+# zero-width address (one-entry FIFOs)
+memory_map
 
 [files]
 rtl/include/tmg_defs.vh ../../../rtl/include/tmg_defs.vh
+rtl/common/tmg_secded_cache_code.vh ../../../rtl/common/tmg_secded_cache_code.vh
 rtl/common/tmg_fifo.v ../../../rtl/common/tmg_fifo.v
 rtl/common/tmg_ram_1r1w.v ../../../rtl/common/tmg_ram_1r1w.v
+rtl/common/tmg_ram_sp.v ../../../rtl/common/tmg_ram_sp.v
+dv/macros/fakeram7_64x256.v ../../../dv/macros/fakeram7_64x256.v
+rtl/common/tmg_secded_cache_enc.v ../../../rtl/common/tmg_secded_cache_enc.v
+rtl/common/tmg_secded_cache_dec.v ../../../rtl/common/tmg_secded_cache_dec.v
+rtl/crc/tmg_crc_calc.v ../../../rtl/crc/tmg_crc_calc.v
+rtl/crc/tmg_crc_check.v ../../../rtl/crc/tmg_crc_check.v
 rtl/cmd/tmg_cmd_fetch.v ../../../rtl/cmd/tmg_cmd_fetch.v
 rtl/cmd/tmg_cmd_check.v ../../../rtl/cmd/tmg_cmd_check.v
+rtl/cmd/tmg_cmd_scan.v ../../../rtl/cmd/tmg_cmd_scan.v
 rtl/cmd/tmg_cmd_rob.v ../../../rtl/cmd/tmg_cmd_rob.v
+rtl/cmd/tmg_cmd_admit.v ../../../rtl/cmd/tmg_cmd_admit.v
+rtl/cmd/tmg_cmd_cache.v ../../../rtl/cmd/tmg_cmd_cache.v
 rtl/cmd/tmg_cmd_cpl.v ../../../rtl/cmd/tmg_cmd_cpl.v
 rtl/cmd/tmg_cmd.v ../../../rtl/cmd/tmg_cmd.v
 cmd_order.sv

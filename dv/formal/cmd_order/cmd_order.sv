@@ -6,32 +6,36 @@ module cmd_order #(
     parameter int RING_SIZE = 4,
     parameter int CQ_SIZE   = 4
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  9:0] hp_pi,
-    input logic [  9:0] np_pi,
-    input logic [  9:0] cq_ci,
-    input logic         hp_enable,
-    input logic         np_enable,
-    input logic         hp_abort_pulse,
-    input logic         np_abort_pulse,
-    input logic [  1:0] desc_rd_req_ready,
-    input logic [  1:0] desc_rd_rsp_valid,
-    input logic [255:0] desc_rd_rsp_data,
-    input logic [  3:0] desc_rd_rsp_err,
-    input logic         rec_wr_req_ready,
-    input logic         rec_wr_dat_ready,
-    input logic         rec_wr_rsp_valid,
-    input logic [  1:0] rec_wr_rsp_err,
-    input logic         job_ready,
-    input logic         res_valid,
-    input logic [208:0] res_data
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [  9:0]                            hp_pi,
+    input logic [  9:0]                            np_pi,
+    input logic [  9:0]                            cq_ci,
+    input logic                                    hp_enable,
+    input logic                                    np_enable,
+    input logic                                    hp_abort_pulse,
+    input logic                                    np_abort_pulse,
+    input logic [  1:0]                            desc_rd_req_ready,
+    input logic [  1:0]                            desc_rd_rsp_valid,
+    input logic [  3:0]                            desc_rd_rsp_err,
+    input logic [  1:0][RING_SIZE-1:0][3:0][127:0] ring_contents,
+    input logic                                    rec_wr_req_ready,
+    input logic                                    rec_wr_dat_ready,
+    input logic                                    rec_wr_rsp_valid,
+    input logic [  1:0]                            rec_wr_rsp_err,
+    input logic                                    job_ready,
+    input logic                                    res_valid,
+    input logic [208:0]                            res_data
 );
+
+  localparam int INDEX_W = $clog2(RING_SIZE);
+  localparam int READS = 8;
 
   logic [  1:0] desc_rd_req_valid;
   logic [ 79:0] desc_rd_req_addr;
   logic [ 27:0] desc_rd_req_bytes;
   logic [  1:0] desc_rd_rsp_ready;
+  logic [255:0] desc_rd_rsp_data;
   logic [  1:0] desc_rd_rsp_last;
   logic         rec_wr_req_valid;
   logic [ 39:0] rec_wr_req_addr;
@@ -48,65 +52,75 @@ module cmd_order #(
       .HP_ROB_DEPTH(DEPTH),
       .NP_ROB_DEPTH(DEPTH)
   ) u_cmd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .hp_base          (40'd0),
-      .np_base          (40'h1000),
-      .cq_base          (40'h2000),
-      .hp_size          (11'(RING_SIZE)),
-      .np_size          (11'(RING_SIZE)),
-      .cq_size          (11'(CQ_SIZE)),
-      .hp_pi            (hp_pi),
-      .np_pi            (np_pi),
-      .cq_ci            (cq_ci),
-      .hp_enable        (hp_enable),
-      .np_enable        (np_enable),
-      .hp_abort_pulse   (hp_abort_pulse),
-      .np_abort_pulse   (np_abort_pulse),
-      .hp_setup_pulse   (1'b0),
-      .np_setup_pulse   (1'b0),
-      .cq_setup_pulse   (1'b0),
-      .hp_ci            (),
-      .np_ci            (),
-      .cq_pi            (),
-      .hp_busy          (),
-      .np_busy          (),
-      .hp_drained       (),
-      .np_drained       (),
-      .hp_aborting      (),
-      .np_aborting      (),
-      .halted           (),
-      .fatal            (),
-      .cq_full          (),
-      .event_pulse      (),
-      .desc_rd_req_valid(desc_rd_req_valid),
-      .desc_rd_req_ready(desc_rd_req_ready),
-      .desc_rd_req_addr (desc_rd_req_addr),
-      .desc_rd_req_bytes(desc_rd_req_bytes),
-      .desc_rd_rsp_valid(desc_rd_rsp_valid),
-      .desc_rd_rsp_ready(desc_rd_rsp_ready),
-      .desc_rd_rsp_data (desc_rd_rsp_data),
-      .desc_rd_rsp_last (desc_rd_rsp_last),
-      .desc_rd_rsp_err  (desc_rd_rsp_err),
-      .rec_wr_req_valid (rec_wr_req_valid),
-      .rec_wr_req_ready (rec_wr_req_ready),
-      .rec_wr_req_addr  (rec_wr_req_addr),
-      .rec_wr_req_beats (rec_wr_req_beats),
-      .rec_wr_dat_valid (rec_wr_dat_valid),
-      .rec_wr_dat_ready (rec_wr_dat_ready),
-      .rec_wr_dat_data  (rec_wr_dat_data),
-      .rec_wr_dat_strb  (rec_wr_dat_strb),
-      .rec_wr_dat_last  (rec_wr_dat_last),
-      .rec_wr_rsp_valid (rec_wr_rsp_valid),
-      .rec_wr_rsp_err   (rec_wr_rsp_err),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_data         (job_data),
-      .res_valid        (res_valid),
-      .res_ready        (res_ready),
-      .res_data         (res_data),
-      .abort_hp         (),
-      .abort_np         ()
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .hp_base                 (40'd0),
+      .np_base                 (40'h1000),
+      .cq_base                 (40'h2000),
+      .hp_size                 (11'(RING_SIZE)),
+      .np_size                 (11'(RING_SIZE)),
+      .cq_size                 (11'(CQ_SIZE)),
+      .hp_pi                   (hp_pi),
+      .np_pi                   (np_pi),
+      .cq_ci                   (cq_ci),
+      .hp_enable               (hp_enable),
+      .np_enable               (np_enable),
+      .hp_abort_pulse          (hp_abort_pulse),
+      .np_abort_pulse          (np_abort_pulse),
+      .hp_setup_pulse          (1'b0),
+      .np_setup_pulse          (1'b0),
+      .cq_setup_pulse          (1'b0),
+      .hp_ci                   (),
+      .np_ci                   (),
+      .cq_pi                   (),
+      .hp_busy                 (),
+      .np_busy                 (),
+      .hp_drained              (),
+      .np_drained              (),
+      .hp_aborting             (),
+      .np_aborting             (),
+      .halted                  (),
+      .fatal                   (),
+      .cq_full                 (),
+      .event_pulse             (),
+      .desc_rd_req_valid       (desc_rd_req_valid),
+      .desc_rd_req_ready       (desc_rd_req_ready),
+      .desc_rd_req_addr        (desc_rd_req_addr),
+      .desc_rd_req_bytes       (desc_rd_req_bytes),
+      .desc_rd_rsp_valid       (desc_rd_rsp_valid),
+      .desc_rd_rsp_ready       (desc_rd_rsp_ready),
+      .desc_rd_rsp_data        (desc_rd_rsp_data),
+      .desc_rd_rsp_last        (desc_rd_rsp_last),
+      .desc_rd_rsp_err         (desc_rd_rsp_err),
+      .rec_wr_req_valid        (rec_wr_req_valid),
+      .rec_wr_req_ready        (rec_wr_req_ready),
+      .rec_wr_req_addr         (rec_wr_req_addr),
+      .rec_wr_req_beats        (rec_wr_req_beats),
+      .rec_wr_dat_valid        (rec_wr_dat_valid),
+      .rec_wr_dat_ready        (rec_wr_dat_ready),
+      .rec_wr_dat_data         (rec_wr_dat_data),
+      .rec_wr_dat_strb         (rec_wr_dat_strb),
+      .rec_wr_dat_last         (rec_wr_dat_last),
+      .rec_wr_rsp_valid        (rec_wr_rsp_valid),
+      .rec_wr_rsp_err          (rec_wr_rsp_err),
+      .job_valid               (job_valid),
+      .job_ready               (job_ready),
+      .job_data                (job_data),
+      .res_valid               (res_valid),
+      .res_ready               (res_ready),
+      .res_data                (res_data),
+      .abort_hp                (),
+      .abort_np                (),
+      .cache_ecc_valid         (),
+      .cache_ecc_uncorrectable (),
+      .cache_ecc_entry         (),
+      .cache_ecc_syndrome      (),
+      .internal_err_pulse      (),
+      .cache_inject_arm        (1'b0),
+      .inject_double           (1'b0),
+      .inject_bit0             (8'd0),
+      .inject_bit1             (8'd0),
+      .cache_inject_taken_pulse()
   );
 
   // ===========================================================================
@@ -132,25 +146,63 @@ module cmd_order #(
   end
 
   // ===========================================================================
-  // Descriptor reads
+  // Ring memory
   // ===========================================================================
-  // Each accepted request returns four beats in order, the error code only
-  // with the last, and a beat stays offered until it is taken.
-  logic [  1:0][4:0] reads_open;
-  logic [  1:0][1:0] beat;
-  logic [  1:0]      rsp_valid_last;
-  logic [  1:0]      rsp_ready_last;
-  logic [255:0]      rsp_data_last;
-  logic [  3:0]      rsp_err_last;
+  // Each slot holds one descriptor, chosen freely at the start and kept, so
+  // the scan and the fetch of a slot read the same words. Its tag is the
+  // slot index plus 1, which ties every record to the slot it reports.
+  logic [1:0][RING_SIZE-1:0][3:0][127:0] contents_kept;
+  logic [1:0][RING_SIZE-1:0][3:0][127:0] contents;
+
+  always @(posedge clk) begin
+    if (first) contents_kept <= ring_contents;
+  end
+
+  assign contents = first ? ring_contents : contents_kept;
 
   always @* begin
     for (int ring = 0; ring < 2; ring++) begin
-      desc_rd_rsp_last[ring] = (beat[ring] == 2'd3);
-      if (desc_rd_rsp_valid[ring]) assume (reads_open[ring] != 5'd0);
+      for (int slot = 0; slot < RING_SIZE; slot++) begin
+        assume (contents[ring][slot][0][31:16] == 16'(slot + 1));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor reads
+  // ===========================================================================
+  // Reads of a client return in issue order, with bytes / 16 beats each and
+  // an error code only with the last. A beat stays offered until it is
+  // taken. The high-priority client carries 64-byte fetches and 32-byte scan
+  // reads.
+  logic [1:0][READS-1:0][INDEX_W-1:0] read_slot;
+  logic [1:0][READS-1:0][        1:0] read_beats;
+  logic [1:0][READS-1:0]              read_fetch;
+  logic [1:0][      2:0]              read_head;
+  logic [1:0][      2:0]              read_tail;
+  logic [1:0][      3:0]              reads_open;
+  logic [1:0][      1:0]              beat;
+  logic [1:0]                         req_take;
+  logic [1:0]                         rsp_take;
+  logic [1:0]                         rsp_done;
+  logic [1:0]                         fetch_done;
+  logic [1:0]                         rsp_valid_last;
+  logic [1:0]                         rsp_ready_last;
+  logic [3:0]                         rsp_err_last;
+
+  always @* begin
+    for (int ring = 0; ring < 2; ring++) begin
+      req_take[ring] = desc_rd_req_valid[ring] && desc_rd_req_ready[ring];
+      rsp_take[ring] = desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring];
+      desc_rd_rsp_last[ring] = (beat[ring] == read_beats[ring][read_head[ring]]);
+      desc_rd_rsp_data[ring*128+:128] = contents[ring][read_slot[ring][read_head[ring]]][beat[ring]];
+      rsp_done[ring] = rsp_take[ring] && desc_rd_rsp_last[ring];
+      fetch_done[ring] = rsp_done[ring] && read_fetch[ring][read_head[ring]];
+      if (reads_open[ring] == 4'(READS)) assume (!desc_rd_req_ready[ring]);
+      if (desc_rd_rsp_valid[ring]) assume (reads_open[ring] != 4'd0);
       if (!desc_rd_rsp_last[ring]) assume (desc_rd_rsp_err[ring*2+:2] == 2'd0);
       if (!first && rsp_valid_last[ring] && !rsp_ready_last[ring]) begin
         assume (desc_rd_rsp_valid[ring]);
-        assume (desc_rd_rsp_data[ring*128+:128] == rsp_data_last[ring*128+:128]);
         assume (desc_rd_rsp_err[ring*2+:2] == rsp_err_last[ring*2+:2]);
       end
     end
@@ -159,18 +211,24 @@ module cmd_order #(
   always @(posedge clk) begin
     rsp_valid_last <= desc_rd_rsp_valid;
     rsp_ready_last <= desc_rd_rsp_ready;
-    rsp_data_last  <= desc_rd_rsp_data;
     rsp_err_last   <= desc_rd_rsp_err;
     for (int ring = 0; ring < 2; ring++) begin
+      if (req_take[ring]) begin
+        read_slot[ring][read_tail[ring]]  <= desc_rd_req_addr[ring*40+6+:INDEX_W];
+        read_beats[ring][read_tail[ring]] <= 2'(desc_rd_req_bytes[ring*14+4+:3] - 3'd1);
+        read_fetch[ring][read_tail[ring]] <= (desc_rd_req_bytes[ring*14+:14] == 14'd64);
+      end
       if (!rst_n) begin
-        reads_open[ring] <= 5'd0;
+        read_head[ring]  <= 3'd0;
+        read_tail[ring]  <= 3'd0;
+        reads_open[ring] <= 4'd0;
         beat[ring]       <= 2'd0;
       end else begin
-        reads_open[ring] <= reads_open[ring] + 5'(desc_rd_req_valid[ring] && desc_rd_req_ready[ring])
-            - 5'(desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]);
-        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring]) begin
-          beat[ring] <= beat[ring] + 2'd1;
-        end
+        if (req_take[ring]) read_tail[ring] <= read_tail[ring] + 3'd1;
+        if (rsp_done[ring]) read_head[ring] <= read_head[ring] + 3'd1;
+        reads_open[ring] <= reads_open[ring] + 4'(req_take[ring]) - 4'(rsp_done[ring]);
+        if (rsp_done[ring]) beat[ring] <= 2'd0;
+        else if (rsp_take[ring]) beat[ring] <= beat[ring] + 2'd1;
       end
     end
   end
@@ -220,22 +278,28 @@ module cmd_order #(
   // ===========================================================================
   // Completion order
   // ===========================================================================
-  // Records are seen at the port: the ring and sequence number come from the
-  // body's first beat, and a record counts once its phase write is answered.
-  logic              body_open;
-  logic              phase_due;
-  logic              phase_open;
-  logic [ 1:0]       beats_left;
-  logic [63:0]       body_low;
-  logic [ 1:0][15:0] accepted;
-  logic [ 1:0][15:0] records;
-  logic              phase_rsp_ok;
-  logic              record_ring;
-  logic [15:0]       record_seq;
+  // Records are seen at the port: ring, tag and sequence number come from
+  // the body's first beat, and a record counts once its phase write is
+  // answered. A slot is pending from the end of its fetch to its record.
+  logic                              body_open;
+  logic                              phase_due;
+  logic                              phase_open;
+  logic [        1:0]                beats_left;
+  logic [       63:0]                body_low;
+  logic [        1:0][         15:0] accepted;
+  logic [        1:0][         15:0] records;
+  logic [        1:0][RING_SIZE-1:0] pending;
+  logic                              phase_rsp_ok;
+  logic                              record_ring;
+  logic [       15:0]                record_tag;
+  logic [       15:0]                record_seq;
+  logic [INDEX_W-1:0]                record_slot;
 
   assign phase_rsp_ok = rec_wr_rsp_valid && phase_open && !rec_wr_rsp_err[1];
   assign record_ring  = body_low[1];
+  assign record_tag   = body_low[31:16];
   assign record_seq   = body_low[47:32];
+  assign record_slot  = INDEX_W'(record_seq % 16'(RING_SIZE));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -245,6 +309,7 @@ module cmd_order #(
       beats_left <= 2'd0;
       accepted   <= '0;
       records    <= '0;
+      pending    <= '0;
     end else begin
       if (rec_wr_req_valid && rec_wr_req_ready) begin
         beats_left <= rec_wr_req_beats[1:0];
@@ -259,10 +324,14 @@ module cmd_order #(
         phase_open <= 1'b0;
         if (body_open && !rec_wr_rsp_err[1]) phase_due <= 1'b1;
       end
-      if (phase_rsp_ok) records[record_ring] <= records[record_ring] + 16'd1;
+      if (phase_rsp_ok) begin
+        records[record_ring] <= records[record_ring] + 16'd1;
+        pending[record_ring][record_slot] <= 1'b0;
+      end
       for (int ring = 0; ring < 2; ring++) begin
-        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring] && desc_rd_rsp_last[ring]) begin
+        if (fetch_done[ring]) begin
           accepted[ring] <= accepted[ring] + 16'd1;
+          pending[ring][read_slot[ring][read_head[ring]]] <= 1'b1;
         end
       end
     end
@@ -272,11 +341,16 @@ module cmd_order #(
   end
 
   // Each ring's records carry consecutive sequence numbers from 0, one per
-  // accepted descriptor, and the phase write follows the body's response.
+  // accepted descriptor, each for a slot that was fetched and not yet
+  // reported, with that slot's tag or none after a read error. The phase
+  // write follows the body's response.
   always @(posedge clk) begin
     if (rst_n && !first) begin
       if (phase_rsp_ok) begin
-        assert (record_seq == records[record_ring] && records[record_ring] != accepted[record_ring]);
+        assert (record_seq == records[record_ring]);
+        assert (records[record_ring] != accepted[record_ring]);
+        assert (pending[record_ring][record_slot]);
+        assert (record_tag == 16'd0 || record_tag == 16'(record_slot + 1));
       end
       if (rec_wr_req_valid && rec_wr_req_beats == 5'd1) begin
         assert (phase_due && !body_open);
@@ -284,11 +358,11 @@ module cmd_order #(
     end
   end
 
-  // Reachability: a second record of each ring
+  // Reachability: the first record of each ring
   always @(posedge clk) begin
     if (rst_n && !first) begin
-      cover (phase_rsp_ok && record_ring == 1'b0 && records[0] == 16'd1);
-      cover (phase_rsp_ok && record_ring == 1'b1 && records[1] == 16'd1);
+      cover (phase_rsp_ok && record_ring == 1'b0 && records[0] == 16'd0);
+      cover (phase_rsp_ok && record_ring == 1'b1 && records[1] == 16'd0);
     end
   end
 
