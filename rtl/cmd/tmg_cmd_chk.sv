@@ -1,6 +1,8 @@
 // ---------------------------------------------------------------------------
 // tmg_cmd_chk.sv : handshake and record-order assertions
 // ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
 module tmg_cmd_chk #(
     parameter int ADDR_W   = 40,
     parameter int BYTES_W  = 14,
@@ -45,6 +47,8 @@ module tmg_cmd_chk #(
     input logic [          1:0] fetch_last_take
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+
   localparam int J_RING_LSB = 0;
   localparam int J_ROB_LSB = 1;
   localparam int Q_RING_LSB = 0;
@@ -59,7 +63,7 @@ module tmg_cmd_chk #(
   // ===========================================================================
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     a_desc_req_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!chk_armed) 
         rst_n && desc_rd_req_valid[ring] && !desc_rd_req_ready[ring] |=> desc_rd_req_valid[ring] &&
         $stable(
         desc_rd_req_addr[ring*ADDR_W+:ADDR_W]
@@ -69,13 +73,13 @@ module tmg_cmd_chk #(
 
     // Scan reads of the high-priority ring take words 0 to 7 only
     a_desc_req_size :
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!chk_armed) 
         rst_n && desc_rd_req_valid[ring] |-> (desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(64) ||
         (ring == 0 && desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(32))) &&
         desc_rd_req_addr[ring*ADDR_W+:6] == 6'd0);
 
     a_desc_rsp_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!chk_armed) 
         rst_n && desc_rd_rsp_valid[ring] && !desc_rd_rsp_ready[ring] |=> desc_rd_rsp_valid[ring] &&
         $stable(
         desc_rd_rsp_data[ring*128+:128]
@@ -87,7 +91,7 @@ module tmg_cmd_chk #(
   end
 
   a_rec_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_req_valid && !rec_wr_req_ready |=> rec_wr_req_valid && $stable(
       rec_wr_req_addr
   ) && $stable(
@@ -95,7 +99,7 @@ module tmg_cmd_chk #(
   ));
 
   a_rec_dat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_dat_valid && !rec_wr_dat_ready |=> rec_wr_dat_valid && $stable(
       rec_wr_dat_data
   ) && $stable(
@@ -105,13 +109,13 @@ module tmg_cmd_chk #(
   ));
 
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && job_valid && !job_ready |=> job_valid && $stable(
       job_data
   ));
 
   a_res_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && res_valid && !res_ready |=> res_valid && $stable(
       res_data
   ));
@@ -149,16 +153,16 @@ module tmg_cmd_chk #(
   end
 
   a_job_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && job_take |-> !given_reg[job_ring][job_entry] || (res_take && res_ring == job_ring &&
       res_entry == job_entry));
 
   a_job_entry_range :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && job_valid |-> job_entry < (job_ring ? NP_DEPTH : HP_DEPTH));
 
   a_result_for_job :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && res_take |-> given_reg[res_ring][res_entry]);
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && res_take |-> given_reg[res_ring][res_entry]);
 
   // ===========================================================================
   // Record writes
@@ -236,42 +240,42 @@ module tmg_cmd_chk #(
   end
 
   a_request_beats :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_req_valid |-> rec_wr_req_beats == 5'd1 || rec_wr_req_beats == 5'd2);
 
   a_request_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_req_valid |-> rec_wr_req_addr[4:0] == 5'd0);
 
   a_body_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_req_valid && rec_wr_req_beats == 5'd2 |->
       !body_open_reg && !phase_due_reg && !phase_open_reg);
 
   a_phase_after_body_response :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_req_valid && rec_wr_req_beats == 5'd1 |-> phase_due_reg && !body_open_reg);
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_dat_valid |-> beats_left_reg != 2'd0 && !req_take);
 
   a_data_last :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_dat_valid |-> rec_wr_dat_last == (beats_left_reg == 2'd1));
 
   a_body_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_dat_valid && body_open_reg |-> rec_wr_dat_strb == 16'hFFFF);
 
   a_phase_word :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_dat_valid && phase_open_reg |-> rec_wr_dat_strb == 16'h000F &&
       rec_wr_dat_data[127:32] == '0 && rec_wr_dat_data[31:1] == body_low_reg[31:1] &&
       rec_wr_dat_data[0] != body_low_reg[0]);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && rec_wr_rsp_valid |-> (body_open_reg || phase_open_reg) && beats_left_reg == 2'd0);
 
   // ===========================================================================
@@ -280,39 +284,39 @@ module tmg_cmd_chk #(
   // Each ring's records carry consecutive sequence numbers, and no record is
   // written for a descriptor that was not accepted.
   a_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && phase_rsp_ok |-> record_seq == records_reg[record_ring]);
 
   a_record_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && phase_rsp_ok |-> records_reg[record_ring] != accepted_reg[record_ring]);
 
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       !rst_n || reads_open_reg[0] <= 5'(HP_DEPTH) && reads_open_reg[1] <= 5'(NP_DEPTH));
 
   // ===========================================================================
   // Drain
   // ===========================================================================
   a_hp_drained_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && $rose(
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && $rose(
       hp_drained
   ) |-> given_reg[0] == '0 && reads_open_reg[0] == '0 && records_reg[0] == accepted_reg[0]);
 
   a_np_drained_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && $rose(
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && $rose(
       np_drained
   ) |-> given_reg[1] == '0 && reads_open_reg[1] == '0 && records_reg[1] == accepted_reg[1]);
 
   a_hp_abort_fetch_stops :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && abort_hp && $past(
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && abort_hp && $past(
       abort_hp
   ) && !$past(
       desc_rd_req_valid[0]
   ) |-> !desc_rd_req_valid[0]);
 
   a_np_abort_fetch_stops :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && abort_np && $past(
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && abort_np && $past(
       abort_np
   ) && !$past(
       desc_rd_req_valid[1]

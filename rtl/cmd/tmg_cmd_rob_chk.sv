@@ -1,6 +1,8 @@
 // ---------------------------------------------------------------------------
 // tmg_cmd_rob_chk.sv : reorder buffer assertions
 // ---------------------------------------------------------------------------
+`include "tmg_chk.svh"
+
 module tmg_cmd_rob_chk #(
     parameter int DEPTH   = 16,
     parameter int ENTRY_W = 4,
@@ -27,6 +29,8 @@ module tmg_cmd_rob_chk #(
     input logic [  DEPTH-1:0] waiting
 );
 
+  `TMG_CHK_ARMED(clk, rst_n)
+
   logic [COUNT_W-1:0] accepted_open;
   logic [COUNT_W-1:0] dispatch_age;
 
@@ -38,13 +42,13 @@ module tmg_cmd_rob_chk #(
   // Occupancy
   // ===========================================================================
   a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !rst_n || occupancy <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!chk_armed) !rst_n || occupancy <= COUNT_W'(DEPTH));
 
   a_accept_after_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !rst_n || accepted_open <= occupancy);
+  assert property (@(posedge clk) disable iff (!chk_armed) !rst_n || accepted_open <= occupancy);
 
   a_no_reserve_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && reserve |-> occupancy < COUNT_W'(DEPTH));
 
   // ===========================================================================
@@ -53,32 +57,32 @@ module tmg_cmd_rob_chk #(
   // An entry is dispatched once, only after its descriptor was accepted, and
   // gets at most one result before it retires.
   a_dispatch_once :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && dispatch |-> !dispatched[dispatch_index]);
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && dispatch |-> !dispatched[dispatch_index]);
 
   a_dispatch_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && dispatch |-> dispatch_age < accepted_open);
 
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && result_valid |-> waiting[result_index] && dispatched[result_index]);
 
   a_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && retire |-> head_valid);
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && retire |-> head_valid);
 
   a_retire_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && retire |-> head_entry == retire_count[ENTRY_W-1:0] && accepted_open != '0);
 
   a_waiting_dispatched :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !rst_n || (waiting & ~dispatched) == '0);
+  assert property (@(posedge clk) disable iff (!chk_armed) !rst_n || (waiting & ~dispatched) == '0);
 
   a_no_job_at_abort :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && dispatch && dispatch_wait |-> !abort_pulse);
 
   a_dispatch_wait_known :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rst_n && dispatch |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_armed) rst_n && dispatch |-> !$isunknown(
       dispatch_wait
   ));
 
