@@ -40,14 +40,22 @@ module tmg_dma_slice #(
   end
 
   // Payload
+  // The output word is reset, so the AXI address and control fields are known
+  // from the first reset on and not only from the first burst.
   always @(posedge clk) begin
-    if (main_free) begin
+    if (!rst_n) begin
+      main_data_reg <= {WIDTH{1'b0}};
+    end else if (main_free) begin
       if (spare_valid_reg) begin
         main_data_reg <= spare_data_reg;
       end else if (accept) begin
         main_data_reg <= s_data;
       end
-    end else if (accept) begin
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!main_free && accept) begin
       spare_data_reg <= s_data;
     end
   end
