@@ -33,4 +33,8 @@ if [ "${RUN_RANDOM_INIT:-0}" = 1 ]; then
   options+=("--two-state=random:$RUN_SEED" --two-state-module "$RUN_TOPLEVEL")
 fi
 
+# Options of a calling hook, such as gate_run.sh
+read -r -a hook_options <<<"${SIM_OPTIONS:-}"
+options+=("${hook_options[@]}")
+
 exec poppy sim -f "$RUN_FILELIST" "${options[@]}" -vpi "$vpi_library"

@@ -14,6 +14,11 @@ SIM_RUN := $(TOOLS_DIR)/sim_run.sh
 COV_RUN := $(TOOLS_DIR)/cov_run.sh
 export SIM_RUN COV_RUN
 
+# The netlist hook runs a synthesized or routed netlist with the kit's cell
+# models.
+GATE_RUN := $(TOOLS_DIR)/gate_run.sh
+export GATE_RUN
+
 # ---------------------------------------------------------------------------
 # Elaboration check
 # ---------------------------------------------------------------------------
