@@ -41,7 +41,7 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci ci no-builds FORCE
+.PHONY: help lint test model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
@@ -61,6 +61,7 @@ help:
 	@echo "coverage    line and branch coverage of the unit runs"
 	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
 	@echo "pnr         layout of one top (PNR_TOP=...) from one configuration"
+	@echo "gate        the synthesized tmg_top from x: known outputs after reset, a short decode"
 	@echo "ci          lint test elab mutants-ci bler-short"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
 
@@ -205,6 +206,17 @@ synth-%: syn-libraries FORCE
 	  { grep -i 'error\|negative\|missing' $(SYN)/$*/synth.log >&2; \
 	    cat $(SYN)/$*/$*.summary.txt 2>/dev/null; exit 1; }
 	@cat $(SYN)/$*/$*.summary.txt
+
+# ---------------------------------------------------------------------------
+# Gate-level run
+# ---------------------------------------------------------------------------
+# The netlist of make synth runs from x on the netlist hook. It is not rebuilt
+# here, because a full synthesis takes about 20 minutes.
+GATE_NETLIST := build/syn/tmg_top/tmg_top.v
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "error: no netlist $(GATE_NETLIST), run make synth" >&2; exit 1; }
+	SIM_RUN=$(GATE_RUN) $(PYTHON) dv/run_tests.py --summary build/runs/gate.json top_gate
 
 # Layout of one top (PNR_TOP, tmg_top by default) from its synthesized
 # netlist, with the flow scripts of FLOW_HOME and the router of tools/.
