@@ -58,11 +58,11 @@ help:
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
 	@echo "formal      SymbiYosys proofs of dv/formal"
-	@echo "coverage    line and branch coverage of the unit runs"
+	@echo "coverage    line and branch coverage of the unit runs, fails below 90 %"
 	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
 	@echo "pnr         layout of one top (PNR_TOP=...) from one configuration"
 	@echo "gate        the synthesized tmg_top from x: known outputs after reset, a short decode"
-	@echo "ci          lint test elab mutants-ci bler-short"
+	@echo "ci          lint test elab mutants-ci bler-short bp-target-short formal coverage"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
 
 no-builds:
@@ -154,7 +154,7 @@ bler-short:
 	$(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt)
 	$(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt)
 
-ci: lint test elab mutants-ci bler-short
+ci: lint test elab mutants-ci bler-short bp-target-short formal coverage
 
 # ---------------------------------------------------------------------------
 # Synthesis and layout

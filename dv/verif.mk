@@ -14,7 +14,7 @@
 # undecided, errored or timed-out task fails the target, as does a folder
 # without its job file.
 FORMAL_OUT     := build/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 900
 FORMAL_NAMES    = $(notdir $(patsubst %/,%,$(wildcard dv/formal/*/)))
 
 # One task of one job, with name and task set by the caller. The shell code
@@ -67,28 +67,39 @@ formal:
 # ---------------------------------------------------------------------------
 # Coverage
 # ---------------------------------------------------------------------------
-# The unit runs, less those tagged long, run on the coverage hook, and their
-# data is merged. Line and branch figures are given for the RTL under rtl/,
-# without the bound checkers and their binds, per unit folder and in total.
-# The 90% target is printed but not yet enforced, because the top-level runs
-# are not part of this target. RTL files that no run compiles are listed.
-COV_OUT    := build/coverage
-COV_TARGET := 90
+# The runs of COV_SELECT run on the coverage hook, COV_JOBS at a time, and the
+# data of the passing ones is merged. Line and branch figures are given for
+# the RTL under rtl/, without the bound checkers and their binds, per unit
+# folder and in total, less the points of dv/coverage/exclusions.txt, each
+# of which carries its reason. The target fails when a run fails, when lines
+# or branches are below COV_TARGET, when an exclusion no longer matches its
+# line, or when an RTL file is in no passing run.
+COV_OUT        := build/coverage
+COV_TARGET     := 90
+COV_SELECT     ?= --group unit --exclude-tag long
+COV_JOBS       ?= $(JOBS)
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
 
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "error: verilator_coverage is not installed" >&2; exit 1; }
+	@[ -f $(COV_EXCLUSIONS) ] || { echo "error: no exclusion file $(COV_EXCLUSIONS)" >&2; exit 1; }
 	@rm -rf $(COV_OUT)
 	@mkdir -p $(COV_OUT)
-	@$(PYTHON) dv/run_tests.py --coverage -j $(JOBS) --group unit --exclude-tag long \
+	@begin=$$(date +%s); \
+	$(PYTHON) dv/run_tests.py --coverage -j $(COV_JOBS) $(COV_SELECT) \
 	  --out $(COV_OUT)/runs --summary $(COV_OUT)/summary.json; \
-	echo $$? > $(COV_OUT)/runs.status
+	echo $$? > $(COV_OUT)/runs.status; \
+	echo "coverage runs took $$(( $$(date +%s) - begin )) s with $(COV_JOBS) jobs"
+	@[ -s $(COV_OUT)/summary.json ] || { echo "error: the runner wrote no summary" >&2; exit 1; }
 	@$(PYTHON) -c 'import json, sys; \
 	  runs = json.load(open(sys.argv[1])); \
 	  [print(run["name"]) for run in runs if run["status"] == "passed"]' \
 	  $(COV_OUT)/summary.json > $(COV_OUT)/passed.txt
 	@$(PYTHON) -c 'import json, sys; \
 	  runs = json.load(open(sys.argv[1])); \
-	  [print("run", run["name"], "not merged:", run["status"]) for run in runs if run["status"] != "passed"]' \
+	  [print("run", run["name"], "not merged:", run["status"], run["detail"], \
+	         "(known issue)" if run["known_issue"] else "") \
+	   for run in runs if run["status"] != "passed"]' \
 	  $(COV_OUT)/summary.json > $(COV_OUT)/not_merged.txt
 	@missing=0; for run in $$(cat $(COV_OUT)/passed.txt); do \
 	  [ -s $(COV_OUT)/runs/$$run/coverage.dat ] || { echo "error: run $$run wrote no coverage data" >&2; missing=1; }; \
@@ -103,48 +114,13 @@ coverage:
 	@for run in $$(cat $(COV_OUT)/passed.txt); do grep -v '^+' $(COV_OUT)/runs/$$run/sources.f; done \
 	  | sed 's|^$(CURDIR)/||' | sort -u > $(COV_OUT)/compiled.txt
 	@awk -v root="$(CURDIR)/" -v target=$(COV_TARGET) -v files=$(COV_OUT)/rtl_files.txt \
-	  -v compiled_list=$(COV_OUT)/compiled.txt ' \
-	  function unit_of(path) { split(path, part, "/"); return part[2] } \
-	  function percent(hit, total) { return total ? sprintf("%6.1f%%", 100 * hit / total) : "     -" } \
-	  BEGIN { while ((getline line < files) > 0) expected[line] = 1; \
-	          while ((getline line < compiled_list) > 0) compiled[line] = 1 } \
-	  /^SF:/ { \
-	    path = substr($$0, 4); file = ""; \
-	    if (index(path, root) == 1) path = substr(path, length(root) + 1); \
-	    if (path !~ /^rtl\// || path ~ /_chk\.sv$$/ || path ~ /_bind\.sv$$/) next; \
-	    if (path in seen) { print "error: " path " appears twice in the merged data" > "/dev/stderr"; bad = 1 } \
-	    seen[path] = 1; file = path; unit = unit_of(path); units[unit] = 1; next } \
-	  file == "" { next } \
-	  /^DA:/ { split(substr($$0, 4), field, ","); lines[unit]++; if (field[2] + 0 > 0) lines_hit[unit]++; next } \
-	  /^BRDA:/ { split(substr($$0, 6), field, ","); branches[unit]++; if (field[4] != "-" && field[4] + 0 > 0) branches_hit[unit]++; next } \
-	  /^end_of_record/ { file = ""; next } \
-	  END { \
-	    if (bad) exit 1; \
-	    printf "%-12s %18s %18s\n", "Unit", "Lines", "Branches"; \
-	    count = 0; for (unit in units) names[++count] = unit; \
-	    for (i = 1; i <= count; i++) for (j = i + 1; j <= count; j++) \
-	      if (names[j] < names[i]) { swap = names[i]; names[i] = names[j]; names[j] = swap } \
-	    for (i = 1; i <= count; i++) { \
-	      unit = names[i]; \
-	      printf "%-12s %5d/%-5d %s %5d/%-5d %s\n", unit, lines_hit[unit], lines[unit], percent(lines_hit[unit], lines[unit]), \
-	        branches_hit[unit], branches[unit], percent(branches_hit[unit], branches[unit]); \
-	      all_lines += lines[unit]; all_lines_hit += lines_hit[unit]; \
-	      all_branches += branches[unit]; all_branches_hit += branches_hit[unit] } \
-	    printf "%-12s %5d/%-5d %s %5d/%-5d %s\n", "total", all_lines_hit, all_lines, percent(all_lines_hit, all_lines), \
-	      all_branches_hit, all_branches, percent(all_branches_hit, all_branches); \
-	    printf "target %d%% of lines and branches, not enforced yet, over the files above: lines %s, branches %s\n", target, \
-	      (all_lines && 100 * all_lines_hit >= target * all_lines) ? "met" : "not met", \
-	      (all_branches && 100 * all_branches_hit >= target * all_branches) ? "met" : "not met"; \
-	    count = 0; for (path in expected) if (!(path in seen)) missing[++count] = path; \
-	    for (i = 1; i <= count; i++) for (j = i + 1; j <= count; j++) \
-	      if (missing[j] < missing[i]) { swap = missing[i]; missing[i] = missing[j]; missing[j] = swap } \
-	    for (i = 1; i <= count; i++) if (!(missing[i] in compiled)) absent = absent "\n  " missing[i]; \
-	    for (i = 1; i <= count; i++) if (missing[i] in compiled) pointless = pointless "\n  " missing[i]; \
-	    if (absent != "") print "RTL files in no passing unit run, not counted above:" absent; \
-	    if (pointless != "") print "RTL files without a line or branch point (continuous assignments only):" pointless }' \
-	  $(COV_OUT)/merged.info > $(COV_OUT)/summary.txt || { cat $(COV_OUT)/summary.txt; exit 1; }
+	  -v compiled=$(COV_OUT)/compiled.txt -v exclusions=$(COV_EXCLUSIONS) \
+	  -f dv/coverage/summary.awk $(COV_OUT)/merged.info > $(COV_OUT)/summary.txt; \
+	echo $$? > $(COV_OUT)/figures.status
 	@cat $(COV_OUT)/not_merged.txt >> $(COV_OUT)/summary.txt
 	@cat $(COV_OUT)/summary.txt
 	@echo "annotated sources in $(COV_OUT)/annotated"
-	@status=$$(cat $(COV_OUT)/runs.status); \
-	[ "$$status" -eq 0 ] || { echo "coverage: at least one run failed on the coverage hook" >&2; exit 1; }
+	@runs=$$(cat $(COV_OUT)/runs.status); figures=$$(cat $(COV_OUT)/figures.status); \
+	[ "$$runs" -eq 0 ] || echo "coverage: at least one run failed on the coverage hook" >&2; \
+	[ "$$figures" -eq 0 ] || echo "coverage: the figures fail (see above)" >&2; \
+	[ "$$runs" -eq 0 ] && [ "$$figures" -eq 0 ]
