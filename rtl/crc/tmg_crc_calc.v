@@ -116,40 +116,29 @@ module tmg_crc_calc #(
   // The count is split into powers of two, largest first, and each set bit
   // shifts in the next chunk of the beat. This keeps the loop shallow for
   // every count from 1 to DATA_W.
-  //
-  // The update is linear, so the remainder and the beat are advanced apart
-  // and added at the end. The start of a message then only selects the
-  // advanced initial state, late, instead of entering ahead of the chain.
   generate
     for (poly_index = 0; poly_index < POLYS; poly_index = poly_index + 1) begin : g_poly
       localparam [23:0] TERMS = poly_terms(poly_index);
       localparam [23:0] KEEP = poly_keep(poly_index);
       localparam [23:0] ONES_STATE = crc_after_ones(TERMS);
 
-      reg     [       23:0] state_chain;
-      reg     [       23:0] ones_chain;
-      reg     [       23:0] data_chain;
+      reg     [       23:0] chain;
       reg     [COUNT_W-1:0] offset;
       reg     [ DATA_W-1:0] chunk_data;
       integer               stage;
 
       always @(*) begin
-        state_chain = crc_reg & KEEP;
-        ones_chain  = ONES_STATE;
-        data_chain  = 24'd0;
+        chain = in_start ? (in_ones ? ONES_STATE : 24'd0) : (crc_reg & KEEP);
         for (stage = COUNT_W - 1; stage >= 0; stage = stage - 1) begin
           offset     = in_count & ~((1 << (stage + 1)) - 1);
           chunk_data = in_data >> offset;
           if (in_count[stage]) begin
-            state_chain = crc_shift(state_chain, {DATA_W{1'b0}}, 1 << stage, TERMS);
-            ones_chain  = crc_shift(ones_chain, {DATA_W{1'b0}}, 1 << stage, TERMS);
-            data_chain  = crc_shift(data_chain, chunk_data, 1 << stage, TERMS);
+            chain = crc_shift(chain, chunk_data, 1 << stage, TERMS);
           end
         end
       end
 
-      assign advanced[poly_index*24+:24] = data_chain ^
-          (in_start ? (in_ones ? ones_chain : 24'd0) : state_chain);
+      assign advanced[poly_index*24+:24] = chain;
     end
   endgenerate
 
@@ -165,14 +154,7 @@ module tmg_crc_calc #(
     if (in_valid) begin
       crc_reg <= crc_next;
     end
-  end
-
-  // The polynomial is reset, so a unit that always asks for one polynomial
-  // is built with that one only.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      poly_reg <= 2'd0;
-    end else if (in_valid && in_start) begin
+    if (in_valid && in_start) begin
       poly_reg <= in_poly;
     end
   end

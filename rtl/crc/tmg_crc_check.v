@@ -104,49 +104,27 @@ module tmg_crc_check #(
   // ===========================================================================
   // Beats to the calculator
   // ===========================================================================
-  wire                beat_valid;
-  wire                beat_last;
-  wire [ COUNT_W-1:0] beat_count;
-  wire [        23:0] remainder;
-  wire                remainder_valid;
+  wire               beat_valid;
+  wire               beat_last;
+  wire [COUNT_W-1:0] beat_count;
+  wire [       23:0] remainder;
+  wire               remainder_valid;
 
-  // The count, last and valid terms of each beat are formed with the length
-  // that they follow, so the calculator's shift chain starts at registers.
-  reg  [LENGTH_W-1:0] length_next;
-  reg  [ COUNT_W-1:0] count_reg;
-  reg                 last_reg;
-  reg                 pending_reg;
-
-  assign beat_valid = busy_reg && pending_reg;
-  assign beat_last  = last_reg;
-  assign beat_count = count_reg;
-
-  always @(*) begin
-    if (accept) begin
-      length_next = in_length;
-    end else begin
-      length_next = last_reg ? {LENGTH_W{1'b0}} : remaining_reg - LENGTH_BEAT;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (accept || busy_reg) begin
-      remaining_reg <= length_next;
-      last_reg <= (length_next <= LENGTH_BEAT);
-      count_reg <= (length_next <= LENGTH_BEAT) ? length_next[COUNT_W-1:0] : BEAT_W[COUNT_W-1:0];
-      pending_reg <= (length_next != {LENGTH_W{1'b0}});
-    end
-  end
+  assign beat_valid = busy_reg && (remaining_reg != {LENGTH_W{1'b0}});
+  assign beat_last  = (remaining_reg <= LENGTH_BEAT);
+  assign beat_count = beat_last ? remaining_reg[COUNT_W-1:0] : BEAT_W[COUNT_W-1:0];
 
   always @(posedge clk) begin
     if (accept) begin
-      payload_reg  <= {{(PADDED_W - PAYLOAD_W) {1'b0}}, in_payload};
-      expected_reg <= descrambled;
-      first_reg    <= 1'b1;
-      ones_reg     <= in_ones;
+      payload_reg   <= {{(PADDED_W - PAYLOAD_W) {1'b0}}, in_payload};
+      remaining_reg <= in_length;
+      expected_reg  <= descrambled;
+      first_reg     <= 1'b1;
+      ones_reg      <= in_ones;
     end else if (busy_reg) begin
-      payload_reg <= payload_reg >> BEAT_W;
-      first_reg   <= 1'b0;
+      payload_reg   <= payload_reg >> BEAT_W;
+      remaining_reg <= beat_last ? {LENGTH_W{1'b0}} : remaining_reg - LENGTH_BEAT;
+      first_reg     <= 1'b0;
     end
   end
 
