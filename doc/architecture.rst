@@ -292,7 +292,7 @@ with bit s - 1 of i clear connects nodes (s, i) and (s, i + h), h = 2^(s - 1), o
 nodes (s + 1, i) and (s + 1, i + h) on its right. Each node carries a leftward message L and
 a rightward message R, both 7-bit signed and saturated to +/-63 by ``sat``.
 
-The scaled check function is g(a, b) = sign(a) sign(b) ((min(|a|, |b|) * c + 8) >> 4), with
+The scaled check function is g(a, b) = sign(a) sign(b) ((min(\|a\|, \|b\|) * c + 8) >> 4), with
 c = ``BP_SCALE`` (1 to 16) of the descriptor. The rounding is on the magnitude, so a message
 of magnitude 1 survives any scale of 8/16 or more, and c = 16 gives plain min-sum. With a and b
 the left nodes and c, d the right nodes of one element, the four outputs are:
@@ -314,7 +314,7 @@ position i and never changes. Stage 1 holds the prior: R(1, i) is +63 at a froze
 7.2 Input shift
 ---------------
 
-The 6-bit channel LLR y of the store enters BP as sign(y) ((|y| + r) >> k), with k =
+The 6-bit channel LLR y of the store enters BP as sign(y) ((\|y\| + r) >> k), with k =
 ``BP_SHIFT`` (0 to 2) and r = 2^(k - 1) for k > 0 and 0 for k = 0. The shift leaves headroom
 below the message limit, because clipped channel LLRs set the error floor. The rounding is
 symmetric, so a shift of 2 maps +/-1 to 0 and a shift of 1 keeps them. When every shifted

@@ -52,8 +52,18 @@ T15   Top level: reset in mid-traffic, APB access    ``top_*``           Design 
       in the first cycle after reset
 T16   Top level: random jobs with backpressure and   ``top_*``           Scoreboard
       random initial datapath state
-T17   Formal: completion ordering                    ``formal``          Proof at small sizes
+T17   Formal: completion ordering                    ``formal``          Bounded check, depth 30,
+                                                                         rings of 4
 T18   Formal: pointer memory no-alias rule           ``formal``          Proof at small L and N
+T19   BP engine: every iteration's decisions,        ``bp*``             Model trace and result,
+      classes, shifts, scales, watchdog, abort                           iteration time
+T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``   Spec 5.3 reference,
+      review cases R2, R6, R12 to R15                                    records
+T21   UCI encoder over A, N, modes, errors, abort    ``uci``             Model output image,
+                                                                         cycle bound
+T22   Error unit: counts, capture, injection         ``err``             Cycle model
+T23   Top level: BP, occasions, UCI, store upsets,   ``top_*``           Records vs model,
+      occasion target, latency, reset rule                               cycle targets
 ====  ============================================  ==================  =========================
 
 3. Cover points
