@@ -89,6 +89,7 @@ that produced it; targets are the specification's.
 | Formal: SCL pointer memory no-alias rule, 4 paths and 3 stages | proved | proved by k-induction (depth 8) | `make formal` |
 | Formal: completion order, one record per fetched descriptor with its tag, phase write after the body, with the occasion scan and cache | proved | bounded check to depth 30 passes; cover to depth 26 | `make formal` |
 | Timing, synthesis of the whole top at the ASAP7 slow corner, 2,034 ps, this build (1.12 M cells) | 150 ps at the layout estimate on every path, no negative slack in any group | +63.0 ps at the estimate; -4.0 ps between registers at ideal clocks, so `make synth` fails (see known issues) | `make synth` |
+| Synthesized netlist of this build started from x: every control output known after reset, then two DCIs and a PBCH decoded | passes | passes (2 tests, 1,125 s) | `make gate` |
 | Layout of the sorter, the store and the DMA alone (WC and BC, routed, no router violation) | no negative slack | setup and hold positive at both corners (earlier build of these units) | `make pnr PNR_TOP=tmg_sorter` (and `tmg_llr_store`, `tmg_dma`) |
 
 The five worst paths of that synthesis are listed below (slack in ps).
@@ -106,7 +107,18 @@ in the section below.
 
 ### Last full run
 
-See the known issues for anything that did not pass.
+The last `make ci` on a clean clone gave the figures below.
+
+| Check | Result |
+|---|---|
+| `make lint`, `make elab` | pass |
+| `make test` | 413 tests in 77 runs pass, with 442 model self-checks; no run is a known issue |
+| `make mutants-ci`, 36 rows (drawn across every unit, deliberate test bugs applied to copies) | 33 killed, m12 proved equivalent by eqy, m11 and m22 waived with the reasons in the table |
+| `make bler-short` | gaps of +0.01 dB (E = 216) and +0.15 dB (E = 864) at 1,000 codewords a point |
+| `make bp-target-short` | 91.6 % with 4.92 iterations (E = 216), 82.1 % with 6.82 (E = 864) |
+| `make formal` | every task passes: `scl_ptr` proof and cover, `cmd_order` bounded to depth 30 and cover |
+| `make coverage` | 99.9 % of lines (4,967 of 4,971) and 99.1 % of branches (10,737 of 10,826) over the 53 unit runs; 73 lines and 10 branches excluded with reasons (`dv/coverage`) |
+| Wall time of `make ci`, 8 cores | 59 minutes, with a synthesis and a gate-level run sharing the machine |
 
 ## Reference code
 
@@ -136,15 +148,14 @@ report, or a check that was not done, with its reason.
   -4.0 ps between registers on the cache parity CRC, so `make synth` fails by
   4 ps; the five worst paths are in the table above. A synthesis run varies by
   50 to 100 ps between nearly equal RTL.
-- Gate level: the full netlist of the first synthesis passed a short decode
-  (two DCIs and a PBCH) from x, about 1,200 cycles in 17 minutes, but six AXI
-  address and control outputs were x after reset. The cause (an unreset output
-  word of the DMA register slice) is fixed and was checked on the RTL and with
-  the DMA netlist inside the RTL top; the full netlist was not simulated again.
-  `top_decode` on the full netlist would take about 3.6 hours.
-- `make ci` now runs coverage, formal and every mutant; its wall time on 8
-  cores is above the 30-minute aim (the coverage simulator builds every unit
-  model, about 14 minutes alone on an idle machine).
+- Gate level: `make gate` runs the netlist of `make synth` (1.12 M cells)
+  from x at about one cycle a second, so it runs a short decode (two DCIs and
+  a PBCH, about 1,200 cycles, 19 minutes) and not `top_decode`, which would
+  take about 3.6 hours. It has no timing (zero delay) and no bound checkers.
+- `make ci` now runs coverage, formal and every mutant, and took 59 minutes
+  on 8 cores with other work on the machine, above the 30-minute aim. The
+  coverage simulator builds one model per unit run (25 minutes of that run),
+  and the SCL and BP runs are the longest.
 - BP target margin is thin at E = 864 (81.2 % against 80 %), and only the
   CRC termination mode meets it; the mode "both" resolves 78.9 %.
 - Candidates of noise alone end through the no-progress rule after 9.3 to 9.6
