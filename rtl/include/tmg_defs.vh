@@ -26,10 +26,16 @@ localparam [1:0]   AXI_RESP_DECERR  = 2'b11;
 // Code parameters
 // ===========================================================================
 localparam integer LOG2N_W          = 4;
-localparam integer NMAX_DEC         = 512;
+// A reduced build (layout of one engine alone) may set TMG_LOG2N_MAX_DEC,
+// TMG_LIST_MAX or TMG_BP_PES. The shipped block uses the values below.
+`ifdef TMG_LOG2N_MAX_DEC
+localparam integer LOG2N_MAX_DEC    = `TMG_LOG2N_MAX_DEC;
+`else
+localparam integer LOG2N_MAX_DEC    = 9;
+`endif
+localparam integer NMAX_DEC         = 1 << LOG2N_MAX_DEC;
 localparam integer NMAX_ENC         = 1024;
 localparam integer LOG2N_MIN        = 5;
-localparam integer LOG2N_MAX_DEC    = 9;
 localparam integer LOG2N_MAX_ENC    = 10;
 localparam integer K_W              = 11;       // K, or A for UCI
 localparam integer E_W              = 14;
@@ -48,7 +54,11 @@ localparam integer A_MAX            = 140;
 localparam integer OCC_MAX          = 48;
 localparam integer OCC_W            = 6;
 localparam integer LIST_LOG2_W      = 2;
+`ifdef TMG_LIST_MAX
+localparam integer LIST_MAX         = `TMG_LIST_MAX;
+`else
 localparam integer LIST_MAX         = 8;
+`endif
 
 // ===========================================================================
 // Number formats
@@ -363,7 +373,11 @@ localparam [1:0]   CC_TARGET_UCI    = 2'd2;
 // ===========================================================================
 // BP engine
 // ===========================================================================
+`ifdef TMG_BP_PES
+localparam integer BP_PES           = `TMG_BP_PES;
+`else
 localparam integer BP_PES           = 128;
+`endif
 localparam integer BP_MSG_MAX       = 63;
 localparam integer BP_FLIPS_W       = 10;
 localparam integer BP_THRESH_W      = 6;
