@@ -23,9 +23,28 @@ def _value(text, known):
     return int(eval(expression, {"__builtins__": {}}))  # noqa: S307
 
 
+def _shipped(source):
+    """Keeps the shipped branch of each `ifdef, whose macro is never defined."""
+    kept = []
+    branch = []
+    for line in source.splitlines():
+        word = line.strip().split()[0] if line.strip() else ""
+        if word == "`ifdef":
+            branch.append(False)
+        elif word == "`ifndef":
+            branch.append(True)
+        elif word == "`else":
+            branch[-1] = not branch[-1]
+        elif word == "`endif":
+            branch.pop()
+        elif all(branch):
+            kept.append(line)
+    return "\n".join(kept)
+
+
 def parse(path=DEFS_FILE):
     values = {}
-    source = re.sub(r"//[^\n]*", "", Path(path).read_text())
+    source = _shipped(re.sub(r"//[^\n]*", "", Path(path).read_text()))
     for name, text in _LOCALPARAM.findall(source):
         values[name] = _value(text, values)
     return values
