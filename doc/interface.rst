@@ -519,6 +519,18 @@ leader has a decode outcome completes from it; every other follower without a re
 completes ``ABORTED``. Abort and ring set-up end any scan in progress, and the candidates
 fetched after it are ungrouped.
 
+A descriptor inside an occasion can carry its own ``OCC_START``. It is a member of that
+occasion and starts no occasion of its own, but checks 8 and 14 still apply to it, and
+check 14 counts the descriptors visible at its own fetch. The scan cannot evaluate check 14,
+because ``PI`` can advance between the scan and that fetch, so it groups such a member as if
+the check passed. A member rejected with ``ERR_OCC_VISIBLE`` at its fetch keeps the place
+that the scan gave it. Its RNTIs stay in its group's union, and when it leads, its group has
+no decode outcome, so each of its followers is decoded as a job of its own. The groups are
+not formed again without it, because the member can be fetched after a leader of its key
+has been decoded. With 16 reorder buffer entries on the high-priority ring, for example,
+position 16 of an occasion is fetched only after the leader at position 0 has completed,
+and a member there would decide which RNTIs that leader's union should have held.
+
 5.4 Read and write errors
 -------------------------
 

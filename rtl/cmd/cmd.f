@@ -9,7 +9,6 @@ rtl/common/tmg_ram_sp.v
 rtl/common/tmg_secded_cache_enc.v
 rtl/common/tmg_secded_cache_dec.v
 rtl/crc/tmg_crc_calc.v
-rtl/crc/tmg_crc_check.v
 rtl/cmd/tmg_cmd_fetch.v
 rtl/cmd/tmg_cmd_check.v
 rtl/cmd/tmg_cmd_scan.v

@@ -82,12 +82,33 @@ module tmg_cmd (
   parameter HAS_UCI = 1;
   parameter integer HP_ROB_DEPTH = ROB_HP_DEPTH;
   parameter integer NP_ROB_DEPTH = ROB_NP_DEPTH;
+  parameter integer OCC_ENTRIES = OCC_MAX;
+  parameter integer CACHE_ENTRIES = CACHE_DEPTH;
+  parameter integer SCAN_READS = 4;
 
   localparam integer WORDS_W = 12 * 32;
   localparam integer VISIBLE_W = 6;
   localparam integer RESULT_DATA_W = RESULT_W - Q_STATUS_LSB;
   localparam integer ROB_HP_ENTRY_W = (HP_ROB_DEPTH > 1) ? $clog2(HP_ROB_DEPTH) : 1;
   localparam integer ROB_NP_ENTRY_W = (NP_ROB_DEPTH > 1) ? $clog2(NP_ROB_DEPTH) : 1;
+
+  // A reorder buffer takes its entry from the low bits of the sequence
+  // number, and an occasion indexes the group table and the outcome cache by
+  // its position, so other sizes stop the build here.
+  localparam integer ROB_LIMIT = 1 << ROB_W;
+  localparam HP_ROB_BAD = (HP_ROB_DEPTH < 2) || (HP_ROB_DEPTH > ROB_LIMIT) ||
+      ((HP_ROB_DEPTH & (HP_ROB_DEPTH - 1)) != 0);
+  localparam NP_ROB_BAD = (NP_ROB_DEPTH < 2) || (NP_ROB_DEPTH > ROB_LIMIT) ||
+      ((NP_ROB_DEPTH & (NP_ROB_DEPTH - 1)) != 0);
+  localparam OCCASION_BAD = (OCC_ENTRIES < 2) || (OCC_ENTRIES > OCC_MAX) ||
+      (CACHE_ENTRIES < OCC_ENTRIES) || (CACHE_ENTRIES > (1 << OCC_W));
+  localparam SCAN_BAD = (SCAN_READS < 1) || (SCAN_READS > 7);
+
+  generate
+    if (HP_ROB_BAD || NP_ROB_BAD || OCCASION_BAD || SCAN_BAD) begin : g_unsupported_size
+      tmg_cmd_size_unsupported u_unsupported ();
+    end
+  endgenerate
 
   input wire clk;
   input wire rst_n;
@@ -318,7 +339,9 @@ module tmg_cmd (
   assign occasion_cancel = ring_aborting[0] || hp_setup_pulse;
 
   tmg_cmd_scan #(
-      .FETCH_READS(HP_ROB_DEPTH)
+      .FETCH_READS(HP_ROB_DEPTH),
+      .CREDITS    (SCAN_READS),
+      .OCC_ENTRIES(OCC_ENTRIES)
   ) u_scan (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -366,7 +389,8 @@ module tmg_cmd (
   wire [     JOB_W-1:0] checked_job_data;
 
   tmg_cmd_check #(
-      .HAS_UCI(HAS_UCI)
+      .HAS_UCI    (HAS_UCI),
+      .OCC_ENTRIES(OCC_ENTRIES)
   ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -658,7 +682,9 @@ module tmg_cmd (
   // ===========================================================================
   // Outcome cache
   // ===========================================================================
-  tmg_cmd_cache u_cache (
+  tmg_cmd_cache #(
+      .DEPTH(CACHE_ENTRIES)
+  ) u_cache (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .wr_valid                (cache_wr_valid),

@@ -99,7 +99,7 @@ bind tmg_cmd_rob tmg_cmd_rob_chk #(
 
 bind tmg_cmd_scan tmg_cmd_scan_chk #(
     .CREDITS(CREDITS),
-    .GROUPS (OCC_MAX)
+    .GROUPS (OCC_ENTRIES)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -166,7 +166,7 @@ bind tmg_cmd_admit tmg_cmd_admit_chk #(
 );
 
 bind tmg_cmd_cache tmg_cmd_cache_chk #(
-    .DEPTH(CACHE_DEPTH)
+    .DEPTH(DEPTH)
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -180,8 +180,6 @@ bind tmg_cmd_cache tmg_cmd_cache_chk #(
     .ram_addr          (read_start ? rd_entry : write_entry_reg),
     .write_state       (write_state_reg),
     .read_state        (read_state_reg),
-    .recheck_valid     (recheck_valid_reg),
-    .recheck_ready     (recheck_ready),
     .recheck_done      (recheck_done),
     .ecc_valid         (cache_ecc_valid),
     .internal_err_pulse(internal_err_pulse),

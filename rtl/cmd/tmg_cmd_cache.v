@@ -50,11 +50,14 @@ module tmg_cmd_cache (
 
   `include "tmg_defs.vh"
 
+  parameter integer DEPTH = CACHE_DEPTH;
+
+  localparam integer ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LENGTH_W = 8;
   localparam integer UNION_W = RNTI_MAX * RNTI_W;
   localparam integer COUNT_W = 3;
-  localparam integer BEAT_W = 16;
-  localparam integer BEAT_COUNT_W = 5;
+  localparam integer BEAT_W = 8;
+  localparam integer BEAT_COUNT_W = 4;
   localparam integer PADDED_W = 144;
 
   // Entry fields
@@ -276,17 +279,24 @@ module tmg_cmd_cache (
   // Cache RAM
   // ===========================================================================
   wire [CACHE_WORD_W-1:0] ram_rdata;
+  wire [     ENTRY_W-1:0] ram_addr;
+  wire                    unused_entry;
   reg  [       OCC_W-1:0] read_entry_reg;
 
+  // A reduced build keeps the full position for the error unit and drops
+  // the high bits at the RAM
+  assign ram_addr = read_start ? rd_entry[ENTRY_W-1:0] : write_entry_reg[ENTRY_W-1:0];
+  assign unused_entry = ^write_entry_reg;
+
   tmg_ram_sp #(
-      .DEPTH(CACHE_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(CACHE_WORD_W),
       .MACRO("fakeram7_64x256")
   ) u_ram (
       .clk  (clk),
       .ce   (ram_write || read_start),
       .we   (ram_write),
-      .addr (read_start ? rd_entry : write_entry_reg),
+      .addr (ram_addr),
       .wdata(code_reg),
       .rdata(ram_rdata)
   );
@@ -307,15 +317,11 @@ module tmg_cmd_cache (
   reg                      ecc_uncorrectable_reg;
   reg  [CACHE_CHECK_W-1:0] ecc_syndrome_reg;
   reg                      internal_reg;
-  reg                      recheck_valid_reg;
   wire                     decoded_valid;
   wire [ CACHE_DATA_W-1:0] decoded_data;
   wire                     decoded_corrected;
   wire                     decoded_uncorrectable;
   wire [CACHE_CHECK_W-1:0] decoded_syndrome;
-  wire                     recheck_ready;
-  wire                     recheck_done;
-  wire                     recheck_pass;
   wire                     unused_decoded;
 
   // A read waits for a write in progress, and a write for a read in its
@@ -356,24 +362,69 @@ module tmg_cmd_cache (
     end
   end
 
-  tmg_crc_check #(
-      .PAYLOAD_W(A_MAX),
-      .LENGTH_W (LENGTH_W),
-      .LATENCY  (CRC_CHECK_LATENCY)
+  // ===========================================================================
+  // Recheck
+  // ===========================================================================
+  // The stored payload runs through the same narrow CRC as at the write, and
+  // the result, scrambled with the stored RNTI, must equal the stored parity.
+  reg  [    PADDED_W-1:0] check_shift_reg;
+  reg  [    LENGTH_W-1:0] check_remaining_reg;
+  reg                     check_first_reg;
+  wire                    check_beat_valid;
+  wire                    check_beat_last;
+  wire [BEAT_COUNT_W-1:0] check_beat_count;
+  wire                    recheck_done;
+  wire [            23:0] check_crc;
+  wire [            23:0] check_parity;
+  wire                    recheck_pass;
+
+  assign check_beat_valid = (read_state_reg == READ_RECHECK) &&
+      (check_remaining_reg != {LENGTH_W{1'b0}});
+  assign check_beat_last = (check_remaining_reg <= BEAT_W[LENGTH_W-1:0]);
+  assign check_beat_count = check_beat_last ? check_remaining_reg[BEAT_COUNT_W-1:0] :
+      BEAT_W[BEAT_COUNT_W-1:0];
+  assign recheck_pass = (check_parity == entry_reg[C_PARITY_LSB+:24]);
+
+  generate
+    for (bit_index = 0; bit_index < 24; bit_index = bit_index + 1) begin : g_check_scramble
+      if (bit_index < 8) begin : g_plain
+        assign check_parity[bit_index] = check_crc[bit_index];
+      end else begin : g_scrambled
+        assign check_parity[bit_index] = check_crc[bit_index] ^ entry_reg[C_RNTI_LSB+23-bit_index];
+      end
+    end
+  endgenerate
+
+  tmg_crc_calc #(
+      .DATA_W (BEAT_W),
+      .COUNT_W(BEAT_COUNT_W),
+      .LATENCY(CRC_CALC_LATENCY)
   ) u_recheck (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (recheck_valid_reg),
-      .in_ready   (recheck_ready),
-      .in_payload (entry_reg[C_PAYLOAD_LSB+:A_MAX]),
-      .in_length  (read_length_reg),
-      .in_parity  (entry_reg[C_PARITY_LSB+:24]),
-      .in_rnti    (entry_reg[C_RNTI_LSB+:RNTI_W]),
-      .in_ones    (1'b1),
-      .in_scramble(1'b1),
-      .out_valid  (recheck_done),
-      .out_pass   (recheck_pass)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (check_beat_valid),
+      .in_start (check_first_reg),
+      .in_ones  (1'b1),
+      .in_poly  (CRC_POLY_24C),
+      .in_data  (check_shift_reg[BEAT_W-1:0]),
+      .in_count (check_beat_count),
+      .in_last  (check_beat_last),
+      .out_valid(recheck_done),
+      .out_crc  (check_crc)
   );
+
+  always @(posedge clk) begin
+    if (read_state_reg == READ_FILTER) begin
+      check_shift_reg     <= {{(PADDED_W - A_MAX) {1'b0}}, entry_reg[C_PAYLOAD_LSB+:A_MAX]};
+      check_remaining_reg <= read_length_reg;
+      check_first_reg     <= 1'b1;
+    end else if (check_beat_valid) begin
+      check_shift_reg <= check_shift_reg >> BEAT_W;
+      check_remaining_reg <= check_beat_last ? {LENGTH_W{1'b0}} :
+          check_remaining_reg - BEAT_W[LENGTH_W-1:0];
+      check_first_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -382,15 +433,11 @@ module tmg_cmd_cache (
       ecc_valid_reg         <= 1'b0;
       ecc_uncorrectable_reg <= 1'b0;
       internal_reg          <= 1'b0;
-      recheck_valid_reg     <= 1'b0;
     end else begin
       done_reg              <= 1'b0;
       ecc_valid_reg         <= 1'b0;
       ecc_uncorrectable_reg <= 1'b0;
       internal_reg          <= 1'b0;
-      if (recheck_valid_reg && recheck_ready) begin
-        recheck_valid_reg <= 1'b0;
-      end
       case (read_state_reg)
         READ_IDLE: begin
           if (read_start) begin
@@ -414,8 +461,7 @@ module tmg_cmd_cache (
         READ_FILTER: begin
           // Only a match in the follower's own list is rechecked and reported
           if (entry_reg[C_FOUND_BIT] && in_list) begin
-            read_state_reg    <= READ_RECHECK;
-            recheck_valid_reg <= 1'b1;
+            read_state_reg <= READ_RECHECK;
           end else begin
             read_state_reg <= READ_IDLE;
             done_reg       <= 1'b1;
@@ -423,7 +469,7 @@ module tmg_cmd_cache (
           end
         end
         READ_RECHECK: begin
-          if (recheck_valid_reg && recheck_ready) begin
+          if (check_beat_valid && check_beat_last) begin
             read_state_reg <= READ_WAIT;
           end
         end

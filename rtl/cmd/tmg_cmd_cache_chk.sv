@@ -18,8 +18,6 @@ module tmg_cmd_cache_chk #(
     input logic [5:0] ram_addr,
     input logic [1:0] write_state,
     input logic [2:0] read_state,
-    input logic       recheck_valid,
-    input logic       recheck_ready,
     input logic       recheck_done,
     input logic       ecc_valid,
     input logic       internal_err_pulse,
@@ -54,11 +52,16 @@ module tmg_cmd_cache_chk #(
   a_done_from_lookup :
   assert property (rd_done_pulse |-> $past(read_state != 3'd0));
 
-  a_recheck_hold :
-  assert property (recheck_valid && !recheck_ready |=> recheck_valid);
+  // A payload of at most 140 bits takes 18 beats of 8 bits, and the result
+  // comes in the one cycle of the wait state
+  a_recheck_bounded :
+  assert property (read_state != 3'd4 ##1 read_state == 3'd4 |-> ##[1:18] read_state == 3'd5);
 
   a_recheck_expected :
   assert property (recheck_done |-> read_state == 3'd5);
+
+  a_recheck_result :
+  assert property (read_state == 3'd5 |-> recheck_done);
 
   a_internal_is_cache_event :
   assert property (internal_err_pulse |-> ecc_valid);

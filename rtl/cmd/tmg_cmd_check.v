@@ -33,7 +33,7 @@ module tmg_cmd_check (
   `include "tmg_defs.vh"
 
   parameter HAS_UCI = 0;
-
+  parameter integer OCC_ENTRIES = OCC_MAX;
   localparam integer WORDS_W = 12 * 32;
   localparam integer VISIBLE_W = 6;
 
@@ -46,7 +46,7 @@ module tmg_cmd_check (
   localparam [D_K_W-1:0] A_UCI_LOW = UCI_A_MIN[D_K_W-1:0];
   localparam [D_K_W-1:0] A_UCI_HIGH = UCI_A_MAX[D_K_W-1:0];
   localparam [D_E_W-1:0] E_HIGH = E_MAX[D_E_W-1:0];
-  localparam [D_OCC_CNT_W-1:0] OCC_HIGH = OCC_MAX[D_OCC_CNT_W-1:0];
+  localparam [D_OCC_CNT_W-1:0] OCC_HIGH = OCC_ENTRIES[D_OCC_CNT_W-1:0];
   localparam [D_RNTI_CNT_W-1:0] RNTI_HIGH = RNTI_MAX[D_RNTI_CNT_W-1:0];
 
   input wire clk;

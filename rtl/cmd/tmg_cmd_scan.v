@@ -40,17 +40,19 @@ module tmg_cmd_scan (
   `include "tmg_defs.vh"
 
   parameter integer FETCH_READS = ROB_HP_DEPTH;
+  parameter integer CREDITS = 4;
+  parameter integer OCC_ENTRIES = OCC_MAX;
 
   localparam integer WORDS_W = 12 * 32;
   localparam integer SCAN_W = 8 * 32;
   localparam integer VISIBLE_W = 6;
-  localparam integer CREDITS = 4;
   localparam integer CREDIT_W = 3;
   localparam integer TAGS = FETCH_READS + CREDITS;
   localparam integer KEY_W = ADDR_W + D_CCE_W + D_AGG_W + LOG2N_W + K_W + E_W + LIST_LOG2_W + 1 +
       BP_ITER_W + BP_SCALE_W + D_TERM_W;
   localparam integer UNION_W = RNTI_MAX * RNTI_W;
   localparam integer COUNT_W = 3;
+  localparam integer GROUP_INDEX_W = (OCC_ENTRIES > 1) ? $clog2(OCC_ENTRIES) : 1;
   localparam [VISIBLE_W-1:0] VISIBLE_ANY = {VISIBLE_W{1'b1}};
   localparam [BYTES_W-1:0] SCAN_BYTES = 14'd32;
 
@@ -341,7 +343,8 @@ module tmg_cmd_scan (
   wire [R_STATUS_W-1:0] unused_status;
 
   tmg_cmd_check #(
-      .HAS_UCI(0)
+      .HAS_UCI    (0),
+      .OCC_ENTRIES(OCC_ENTRIES)
   ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -374,12 +377,12 @@ module tmg_cmd_scan (
   // ===========================================================================
   // A group is kept at the position of its leader. Only the newest group of
   // a key is open for new members.
-  reg  [        OCC_MAX-1:0] open_reg;
-  wire [        OCC_MAX-1:0] key_equal;
-  wire [OCC_MAX*UNION_W-1:0] unions;
-  wire [OCC_MAX*COUNT_W-1:0] union_counts;
-  reg  [                1:0] role_reg         [0:OCC_MAX-1];
-  reg  [          OCC_W-1:0] leader_reg       [0:OCC_MAX-1];
+  reg  [        OCC_ENTRIES-1:0] open_reg;
+  wire [        OCC_ENTRIES-1:0] key_equal;
+  wire [OCC_ENTRIES*UNION_W-1:0] unions;
+  wire [OCC_ENTRIES*COUNT_W-1:0] union_counts;
+  reg  [                    1:0] role_reg         [0:OCC_ENTRIES-1];
+  reg  [              OCC_W-1:0] leader_reg       [0:OCC_ENTRIES-1];
 
   // ===========================================================================
   // Matcher
@@ -387,25 +390,25 @@ module tmg_cmd_scan (
   // One candidate at a time: compare with every group, select the hit, merge
   // the RNTIs, write. A hit can only be an open group, and at most one group
   // of a key is open.
-  reg  [                2:0] match_state_reg;
-  reg                        eligible_reg;
-  reg  [          KEY_W-1:0] cand_key_reg;
-  reg  [        UNION_W-1:0] cand_rntis_reg;
-  reg  [        COUNT_W-1:0] cand_count_reg;
-  reg  [        OCC_MAX-1:0] hit_reg;
-  reg                        any_reg;
-  reg  [          OCC_W-1:0] hit_group_reg;
-  reg  [        UNION_W-1:0] hit_union_reg;
-  reg  [        COUNT_W-1:0] hit_count_reg;
-  reg                        fits_reg;
-  reg  [        UNION_W-1:0] merged_reg;
-  reg  [        COUNT_W-1:0] merged_count_reg;
-  reg  [        UNION_W-1:0] own_reg;
-  reg  [        COUNT_W-1:0] own_count_reg;
-  wire [          KEY_W-1:0] checked_key;
-  wire [        COUNT_W-1:0] checked_count;
-  wire                       checked_eligible;
-  wire                       unused_job;
+  reg  [                    2:0] match_state_reg;
+  reg                            eligible_reg;
+  reg  [              KEY_W-1:0] cand_key_reg;
+  reg  [            UNION_W-1:0] cand_rntis_reg;
+  reg  [            COUNT_W-1:0] cand_count_reg;
+  reg  [        OCC_ENTRIES-1:0] hit_reg;
+  reg                            any_reg;
+  reg  [              OCC_W-1:0] hit_group_reg;
+  reg  [            UNION_W-1:0] hit_union_reg;
+  reg  [            COUNT_W-1:0] hit_count_reg;
+  reg                            fits_reg;
+  reg  [            UNION_W-1:0] merged_reg;
+  reg  [            COUNT_W-1:0] merged_count_reg;
+  reg  [            UNION_W-1:0] own_reg;
+  reg  [            COUNT_W-1:0] own_count_reg;
+  wire [              KEY_W-1:0] checked_key;
+  wire [            COUNT_W-1:0] checked_count;
+  wire                           checked_eligible;
+  wire                           unused_job;
 
   assign checked_key = {
     checked_job_data[J_IN_ADDR_LSB+:ADDR_W],
@@ -462,7 +465,7 @@ module tmg_cmd_scan (
 
   always @(posedge clk) begin
     if (match_state_reg == MATCH_COMPARE) begin
-      for (group = 0; group < OCC_MAX; group = group + 1) begin
+      for (group = 0; group < OCC_ENTRIES; group = group + 1) begin
         hit_reg[group] <= open_reg[group] && key_equal[group];
       end
     end
@@ -477,7 +480,7 @@ module tmg_cmd_scan (
     hit_group = {OCC_W{1'b0}};
     hit_union = {UNION_W{1'b0}};
     hit_count = {COUNT_W{1'b0}};
-    for (lane = 0; lane < OCC_MAX; lane = lane + 1) begin
+    for (lane = 0; lane < OCC_ENTRIES; lane = lane + 1) begin
       hit_group = hit_group | ({OCC_W{hit_reg[lane]}} & lane[OCC_W-1:0]);
       hit_union = hit_union | ({UNION_W{hit_reg[lane]}} & unions[lane*UNION_W+:UNION_W]);
       hit_count = hit_count | ({COUNT_W{hit_reg[lane]}} & union_counts[lane*COUNT_W+:COUNT_W]);
@@ -564,20 +567,24 @@ module tmg_cmd_scan (
   endtask
 
   // Write the role and the group
-  wire joins_group;
+  wire                     joins_group;
+  wire [GROUP_INDEX_W-1:0] write_slot;
+  wire [GROUP_INDEX_W-1:0] hit_slot;
 
   assign joins_group = eligible_reg && any_reg && fits_reg;
+  assign write_slot  = match_position_reg[GROUP_INDEX_W-1:0];
+  assign hit_slot    = hit_group_reg[GROUP_INDEX_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= {OCC_MAX{1'b0}};
+      open_reg <= {OCC_ENTRIES{1'b0}};
     end else if (start) begin
-      open_reg <= {OCC_MAX{1'b0}};
+      open_reg <= {OCC_ENTRIES{1'b0}};
     end else if (match_write && eligible_reg) begin
       if (!joins_group) begin
-        open_reg[match_position_reg] <= 1'b1;
+        open_reg[write_slot] <= 1'b1;
         if (any_reg) begin
-          open_reg[hit_group_reg] <= 1'b0;
+          open_reg[hit_slot] <= 1'b0;
         end
       end
     end
@@ -586,14 +593,14 @@ module tmg_cmd_scan (
   always @(posedge clk) begin
     if (match_write) begin
       if (!eligible_reg) begin
-        role_reg[match_position_reg]   <= ROLE_NONE;
-        leader_reg[match_position_reg] <= match_position_reg;
+        role_reg[write_slot]   <= ROLE_NONE;
+        leader_reg[write_slot] <= match_position_reg;
       end else if (joins_group) begin
-        role_reg[match_position_reg]   <= ROLE_FOLLOWER;
-        leader_reg[match_position_reg] <= hit_group_reg;
+        role_reg[write_slot]   <= ROLE_FOLLOWER;
+        leader_reg[write_slot] <= hit_group_reg;
       end else begin
-        role_reg[match_position_reg]   <= ROLE_LEADER;
-        leader_reg[match_position_reg] <= match_position_reg;
+        role_reg[write_slot]   <= ROLE_LEADER;
+        leader_reg[write_slot] <= match_position_reg;
       end
     end
   end
@@ -605,7 +612,7 @@ module tmg_cmd_scan (
   genvar group_slot;
 
   generate
-    for (group_slot = 0; group_slot < OCC_MAX; group_slot = group_slot + 1) begin : g_group
+    for (group_slot = 0; group_slot < OCC_ENTRIES; group_slot = group_slot + 1) begin : g_group
       reg [  KEY_W-1:0] key_reg;
       reg [UNION_W-1:0] union_reg;
       reg [COUNT_W-1:0] count_reg;
@@ -647,7 +654,7 @@ module tmg_cmd_scan (
     leader_read      = leader_reg[0];
     union_read       = unions[0+:UNION_W];
     union_count_read = union_counts[0+:COUNT_W];
-    for (row = 1; row < OCC_MAX; row = row + 1) begin
+    for (row = 1; row < OCC_ENTRIES; row = row + 1) begin
       if (lookup_position == row[OCC_W-1:0]) begin
         role_read   = role_reg[row];
         leader_read = leader_reg[row];

@@ -92,7 +92,7 @@ module tmg_cmd_scan_chk #(
   assert property (start |-> scan_state == 2'd0 && !cancel);
 
   a_start_count :
-  assert property (start |-> start_count >= 6'd1 && start_count <= 6'd48);
+  assert property (start |-> start_count >= 6'd1 && start_count <= 6'(GROUPS));
 
   a_done_complete :
   assert property (done_pulse |-> written_reg == 7'(count_reg) && issued_reg == 7'(count_reg));

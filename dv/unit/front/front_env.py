@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Lock, RisingEdge
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
 
 from front_spec import bus_fields
 
@@ -85,15 +85,26 @@ async def start_clock(dut):
 
 
 async def reset(dut, cycles=4):
+    """Holds rst_n low for a number of rising edges. It changes only at falling
+    edges, so no checker samples it in the time step of the edge it acts on."""
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     for _ in range(cycles):
         await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+
+
+async def after_edge(dut):
+    """Returns 1 ps after the next rising edge. Inputs driven from here are
+    never taken as values of that edge, whatever the simulator's order."""
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
 
 
 async def cycles(dut, count):
     for _ in range(count):
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
 
 
 # ---------------------------------------------------------------------------
@@ -104,7 +115,7 @@ class ApbError(Exception):
 
 
 class Apb:
-    """Cycle-exact APB4 master. Signals change after the rising edge and the
+    """Cycle-exact APB4 master. Signals change 1 ps after the rising edge and the
     slave is sampled at the falling edge of the access phase."""
 
     def __init__(self, dut):
@@ -124,14 +135,14 @@ class Apb:
         dut = self.dut
         async with self.lock:
             if not setup_now:
-                await RisingEdge(dut.clk)
+                await after_edge(dut)
             dut.s_apb_psel.value = 1
             dut.s_apb_penable.value = 0
             dut.s_apb_pwrite.value = int(write)
             dut.s_apb_paddr.value = address
             dut.s_apb_pwdata.value = data if write else 0
             dut.s_apb_pstrb.value = strb if write else 0
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             dut.s_apb_penable.value = 1
             waits = 0
             while True:
@@ -139,10 +150,10 @@ class Apb:
                 if read(dut.s_apb_pready):
                     break
                 waits += 1
-                await RisingEdge(dut.clk)
+                await after_edge(dut)
             rdata = read(dut.s_apb_prdata)
             error = read(dut.s_apb_pslverr)
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
             dut.s_apb_pwrite.value = 0
@@ -242,7 +253,7 @@ class DescReader:
                         lengths = dut.desc_rd_req_bytes.value
                         requests[c] = (int(addresses[40 * c + 39:40 * c]),
                                        int(lengths[14 * c + 13:14 * c]))
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             self.cycle += 1
             if in_reset:
                 # The memory side is reset with the block
@@ -337,7 +348,7 @@ class RecordWriter:
                 data = read(dut.rec_wr_dat_data)
                 strb = read(dut.rec_wr_dat_strb)
                 last = read(dut.rec_wr_dat_last)
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             self.cycle += 1
             if in_reset:
                 self.current = None
@@ -456,7 +467,7 @@ class Scheduler:
                     job = unpack(read(dut.job_data), JOB_FIELDS)
                 gave = self.res_valid and read(dut.res_ready)
                 aborts = (read(dut.abort_hp), read(dut.abort_np))
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             self.cycle += 1
             if in_reset:
                 self.pending = []

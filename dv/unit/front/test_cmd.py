@@ -5,11 +5,11 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 from front_env import (
     AXI_DECERR, AXI_SLVERR, JOB_FIELDS, RESULT_FIELDS, Apb, DescReader, Memory, RecordWriter,
-    Scheduler, Watchdog, cycles, job_result, pack, read, reset, start_clock, unpack,
+    Scheduler, Watchdog, after_edge, cycles, job_result, pack, read, reset, start_clock, unpack,
 )
 from front_spec import (
     ABORTED, CHECK_CODES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, DCI,
@@ -676,20 +676,20 @@ async def test_abort_meets_result(dut):
 
     # Abort write and result in the access phase of the same cycle
     async with apb.lock:
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.s_apb_psel.value = 1
         dut.s_apb_penable.value = 0
         dut.s_apb_pwrite.value = 1
         dut.s_apb_paddr.value = addr("CTRL")
         dut.s_apb_pwdata.value = CTRL_HP_EN | CTRL_NP_ABORT
         dut.s_apb_pstrb.value = 0xF
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.s_apb_penable.value = 1
         dut.res_valid.value = 1
         dut.res_data.value = pack(result, RESULT_FIELDS)
         await FallingEdge(dut.clk)
         assert read(dut.res_ready) == 1 and read(dut.s_apb_pready) == 1
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.res_valid.value = 0
         dut.s_apb_psel.value = 0
         dut.s_apb_penable.value = 0
@@ -910,18 +910,17 @@ async def test_reset_in_traffic(dut):
 
     firmware.task.cancel()
     async with apb.lock:
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        for cycle in range(3):
+        for _ in range(3):
+            await after_edge(dut)
             await FallingEdge(dut.clk)
             assert read(dut.irq) == 0
-            if cycle:
-                assert read(dut.s_apb_pready) == 0
-                # Client valids are registers, low from the first reset edge on
-                for name in ("desc_rd_req_valid", "rec_wr_req_valid", "rec_wr_dat_valid",
-                             "job_valid", "abort_hp", "abort_np"):
-                    assert read(getattr(dut, name)) == 0, f"{name} high in reset"
-            await RisingEdge(dut.clk)
+            assert read(dut.s_apb_pready) == 0
+            # Client valids are registers, low from the first reset edge on
+            for name in ("desc_rd_req_valid", "rec_wr_req_valid", "rec_wr_dat_valid",
+                         "job_valid", "abort_hp", "abort_np"):
+                assert read(getattr(dut, name)) == 0, f"{name} high in reset"
         dut.rst_n.value = 1
     value, error, waits = await apb.transfer(addr("STATUS"), False, setup_now=True)
     assert (value, error, waits) == (0, 0, 0), f"first access after reset: {value, error, waits}"

@@ -5,9 +5,9 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
-from front_env import AXI_SLVERR, cycles, job_result, read
+from front_env import AXI_SLVERR, after_edge, cycles, job_result, read
 from front_spec import (
     ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC, ERR_OCC_VISIBLE,
     ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE, STATUS_HP_DRAINED,
@@ -219,6 +219,51 @@ async def test_start_not_grouped(dut):
 
 
 @cocotb.test()
+async def test_member_with_own_start(dut):
+    """Members that carry their own OCC_START start no occasion. One whose
+    count fits the descriptors visible at its fetch is grouped like any
+    other. One rejected at its fetch with ERR_OCC_VISIBLE keeps the place
+    that the scan gave it: its RNTIs stay in its group's union, so a later
+    candidate that they push past four values leads a new group, and the
+    followers of a rejected leader are decoded alone with their own RNTIs."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 60000, SEED + 13)
+    source = Source(rng)
+    await firmware.setup()
+    first, second, third = (source.dci(link=0) for _ in range(3))
+    candidates = [member(source, first, [0x1111]),
+                  member(source, second, [0x2222, 0x3333], occ_start=1, occ_cnt=7),
+                  member(source, second, [0x2222]),
+                  member(source, third, [0x4444], occ_start=1, occ_cnt=6),
+                  member(source, third, [0x5555]),
+                  member(source, third, [0x4444, 0x6666]),
+                  member(source, second, [0x7777], occ_start=1, occ_cnt=3),
+                  member(source, second, [0x1111, 0x6666])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, len(candidates))
+
+    # PI moves once, so member n sees 8 - n descriptors at its fetch
+    posted = firmware.posted[HP]
+    assert [seen for _, _, seen in posted] == list(range(8, 0, -1))
+    checks = [expected_check(desc, HP, seen) for desc, _, seen in posted]
+    assert checks == [None, None, None, ERR_OCC_VISIBLE, None, None, ERR_OCC_VISIBLE, None]
+    assert roles(firmware) == [ROLE_LEADER, ROLE_LEADER, ROLE_FOLLOWER, ROLE_LEADER,
+                               ROLE_FOLLOWER, ROLE_FOLLOWER, ROLE_FOLLOWER, ROLE_LEADER]
+    statuses = check_records(firmware, scheduler)
+    assert statuses.get(ERR_OCC_VISIBLE) == 2, f"statuses {statuses}"
+    first_index = posted[0][1]
+    sent = {job["INDEX"] - first_index: (job["RNTI_CNT"], job["RNTI"]) for job in scheduler.jobs}
+    assert sorted(sent) == [0, 1, 4, 5, 7], f"jobs sent for {sorted(sent)}"
+    assert sent[1] == (3, 0x7777_3333_2222), f"union of the passing member {sent[1]}"
+    assert sent[4] == (1, 0x5555) and sent[5] == (2, 0x6666_4444), "followers not decoded alone"
+    assert sent[7] == (2, 0x6666_1111), f"union of the new group {sent[7]}"
+    assert firmware.followers == [2], f"followers from the cache {firmware.followers}"
+    watchdog.check()
+
+
+@cocotb.test()
 async def test_leader_fetch_error(dut):
     """A leader whose second read fails completes with the read error and
     its follower is decoded alone with its own RNTIs; a candidate whose scan
@@ -361,10 +406,10 @@ async def cache_write(dut, entry):
     edge after the clock edge that writes it, before any read can follow."""
     ram = dut.u_cmd.u_cache.u_ram
     while True:
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         await FallingEdge(dut.clk)
         if read(ram.ce) and read(ram.we) and read(ram.addr) == entry:
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
             await FallingEdge(dut.clk)
             return
 
@@ -511,10 +556,11 @@ async def test_reset_in_scan(dut):
         await cycles(dut, 1)
     firmware.task.cancel()
     async with apb.lock:
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(3):
-            await RisingEdge(dut.clk)
+            await after_edge(dut)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
     value, error, waits = await apb.transfer(addr("HP_CI"), False, setup_now=True)
     assert (value, error, waits) == (0, 0, 0), f"first access after reset: {value, error, waits}"
@@ -633,6 +679,11 @@ async def test_setup_with_starts_in_flight(dut):
     while len(reader.requests[0]) < 4:
         await cycles(dut, 2)
     await apb.write(addr("CTRL"), CTRL_NP_EN)
+    # A read offered before the write is held until taken, and the reader
+    # logs a request just after the edge that takes it
+    while read(dut.desc_rd_req_valid) & 1:
+        await cycles(dut, 1)
+    await cycles(dut, 1)
     in_flight = len(reader.requests[0])
     await apb.write(addr("HP_SIZE"), firmware.size[HP])
     firmware.pi[HP] = 0

@@ -5,10 +5,10 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 from cocotbext.apb import ApbHost, Apb4Bus
 
-from front_env import Apb, Watchdog, cycles, read, reset, start_clock
+from front_env import Apb, Watchdog, after_edge, cycles, read, reset, start_clock
 from front_spec import (
     CLEAR_PULSES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ECC_FIRST_VALID,
     ECC_INJECT_ARM, ID_VALUE, REGISTERS, RING_REGS, addr,
@@ -70,12 +70,13 @@ async def test_reset_values(dut):
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
     dut.rst_n.value = 0
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     for _ in range(6):
         await FallingEdge(dut.clk)
         assert read(dut.s_apb_pready) == 0, "PREADY high in reset"
         assert read(dut.irq) == 0, "irq high in reset"
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     host = ApbHost(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk)
     host.return_int = True
@@ -94,9 +95,10 @@ async def test_access_first_cycle_after_reset(dut):
     watchdog = Watchdog(dut, 500)
     apb = Apb(dut)
     for write in (False, True):
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        await cycles(dut, 3)
-        await RisingEdge(dut.clk)
+        await cycles(dut, 4)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         if write:
             _, error, waits = await apb.transfer(addr("WDOG_BP"), True, 0x12345, setup_now=True)
@@ -107,26 +109,27 @@ async def test_access_first_cycle_after_reset(dut):
             assert (value, error, waits) == (5, 0, 0), f"read after reset gave {value, error, waits}"
 
     # A transfer that is held in reset waits, then completes after it
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
     dut.s_apb_pwrite.value = 0
     dut.s_apb_paddr.value = addr("ID")
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.s_apb_penable.value = 1
     for _ in range(3):
         await FallingEdge(dut.clk)
         assert read(dut.s_apb_pready) == 0, "transfer accepted in reset"
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+        await after_edge(dut)
     # Still in reset until the edge that samples rst_n high
     await FallingEdge(dut.clk)
     assert read(dut.s_apb_pready) == 0
-    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await after_edge(dut)
     await FallingEdge(dut.clk)
     assert read(dut.s_apb_pready) == 1
     assert read(dut.s_apb_prdata) == ID_VALUE
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
     watchdog.check()
@@ -299,24 +302,24 @@ async def test_w1c_against_event(dut):
     apb, watchdog = await start(dut, 5000)
     for bit in range(8):
         dut.event_pulse.value = 0xFF
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.event_pulse.value = 0
         assert await apb.read(addr("IRQ_STATUS")) == 0xFF
 
         # Setup phase, then the access phase with the event in the same cycle
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.s_apb_psel.value = 1
         dut.s_apb_penable.value = 0
         dut.s_apb_pwrite.value = 1
         dut.s_apb_paddr.value = addr("IRQ_STATUS")
         dut.s_apb_pwdata.value = 0xFF
         dut.s_apb_pstrb.value = 0xF
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.s_apb_penable.value = 1
         dut.event_pulse.value = 1 << bit
         await FallingEdge(dut.clk)
         assert read(dut.s_apb_pready) == 1 and read(dut.s_apb_pslverr) == 0
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.event_pulse.value = 0
         dut.s_apb_psel.value = 0
         dut.s_apb_penable.value = 0
@@ -335,9 +338,9 @@ async def test_irq_level(dut):
     await apb.write(addr("IRQ_ENABLE"), 0x0A)
     for _ in range(40):
         events = rng.getrandbits(8) & rng.getrandbits(8)
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.event_pulse.value = events
-        await RisingEdge(dut.clk)
+        await after_edge(dut)
         dut.event_pulse.value = 0
         await FallingEdge(dut.clk)
         pending = await apb.read(addr("IRQ_STATUS"))
@@ -356,9 +359,9 @@ async def test_irq_level(dut):
     await cycles(dut, 2)
     await FallingEdge(dut.clk)
     assert read(dut.irq) == 0
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.event_pulse.value = 1
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.event_pulse.value = 0
     await FallingEdge(dut.clk)
     assert read(dut.irq) == 0, "irq rose in the same cycle as the pending bit"
@@ -524,9 +527,9 @@ async def check_inject(dut, apb, expected, what):
 
 
 async def pulse_alone(dut):
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.inject_clear_pulse.value = 1
-    await RisingEdge(dut.clk)
+    await after_edge(dut)
     dut.inject_clear_pulse.value = 0
 
 
