@@ -214,7 +214,9 @@ computes, for path p with cost D,
 
 and then sets OFS to 0. After every sort OFS is set to the metric of the first survivor,
 which is the smallest, so the normalization is folded into the next update and
-M_p - OFS is never negative. The reported metric is M_p - OFS of the chosen path.
+M_p - OFS is never negative. The record's ``METRIC`` is M_p - OFS of the chosen path plus
+the sum of the values that OFS took after the job's sorts, saturated at 1023, so the
+normalization is added back.
 
 6.4 Splits and the sorter
 -------------------------

@@ -19,7 +19,7 @@ records, drained rings and errors.
 The block has one clock and one reset. Everything in this document is what is seen
 at the ports, so a testbench can check the block from it alone. Number formats and
 algorithms that decide bit-exact results are given in the architecture document
-(*Temagami-FEC architecture*), sections 4 to 6.
+(*Temagami-FEC architecture*), sections 3 to 7.
 
 2. Ports
 ========
@@ -28,8 +28,8 @@ algorithms that decide bit-exact results are given in the architecture document
 -------------
 
 The top-level module is ``tmg_top``. Its ports are listed in the following table.
-The AXI address width is the parameter ``ADDR_WIDTH`` (default 40). Addresses are 40 bits
-inside the block, and a narrower port drops the upper bits.
+The AXI address width is the parameter ``ADDR_WIDTH`` (default 40, at most 40). Addresses
+are 40 bits inside the block, and a narrower port drops the upper bits.
 
 =====================  =====  ==========  ==================================================
 Port                   Dir    Width       Description
@@ -91,11 +91,14 @@ Port                   Dir    Width       Description
 
 ``rst_n`` is sampled on the rising edge of ``clk`` and resets every control register
 of the block. From the first edge that samples ``rst_n`` low until the first edge that
-samples it high, ``s_apb_pready`` is low, every AXI ``VALID`` output and every AXI
-``READY`` output is low, and ``irq`` is low, so no port accepts or offers a transfer.
-The outputs are registered, so in the cycle before that first edge they may still show
-the state from before the reset. An APB access whose setup phase is the first cycle after
-``rst_n`` rises completes normally, with the reset values of section 3.
+samples it high, ``s_apb_pready`` is low and every AXI ``VALID`` output and every AXI
+``READY`` output is low, so no port accepts or offers a transfer. These outputs are
+registered, so in the cycle before that first edge they may still show the state from
+before the reset. ``irq`` is low in every cycle in which ``rst_n`` is low. An APB access
+whose setup phase is the first cycle after ``rst_n`` rises completes normally, with the
+reset values of section 3. A transfer whose access phase is held through the reset by the
+low ``s_apb_pready`` completes in the first cycle after it, a read returning the reset
+value and a write taking effect then.
 
 ``rst_n`` is also the reset of the attached AXI interconnect and memory. No response
 to a request issued before a reset reaches the block after it, and the block does not
@@ -106,18 +109,25 @@ contents before they are written.
 2.3 APB4 slave
 --------------
 
-Every register is 32 bits wide at a word address. The slave has no wait states:
-``s_apb_pready`` is high in every access phase once reset has ended. ``PSTRB`` selects
-the bytes written in a read-write register; a write with ``PSTRB`` of zero changes
-nothing. ``PPROT`` is not checked. ``s_apb_pslverr`` is raised in the access phase in
-these cases, and the write is then ignored:
+Every register is 32 bits wide at a word address. The slave has no wait states, and
+``s_apb_pready`` is high in every cycle once reset has ended. ``PPROT`` is not checked.
+A read returns the value that the register holds in the setup phase of the transfer. A
+write takes effect at the end of its access phase, so a read whose setup phase follows it
+sees the new value.
+
+``PSTRB`` selects the bytes written. A bit of a read-write, W1C or W1S field is written
+only when the strobe of its byte is set, and a write with ``PSTRB`` of zero changes
+nothing. A WC register is cleared by a write with any strobe set.
+``s_apb_pslverr`` is raised in the access phase in the following cases, and the write is
+then ignored:
 
 * the address is not in the register map (a read returns 0),
 * the address is not word aligned (``paddr[1:0]`` not zero),
-* a ring register other than ``PI`` or ``CQ_CI`` is written while its ring is enabled
-  and not drained (section 3.5),
+* a ``BASE_LO``, ``BASE_HI`` or ``SIZE`` register is written while its ring is active
+  (section 3.5), whatever the strobes,
 * a ``SIZE`` value outside 2 to 1024, or a ``PI`` or ``CQ_CI`` value not below the
-  ring's size, is written.
+  ring's size, is written with at least one strobe set. The value checked is the
+  register after the strobes are applied.
 
 A write to a read-only register is ignored without an error. Reserved bits read 0
 and ignore writes.
@@ -127,20 +137,24 @@ and ignore writes.
 
 All reads use ARID 0 and all writes AWID 0. Bursts are INCR with 16-byte beats, at
 most 16 beats long, aligned to 16 bytes, and never cross a 4 KB boundary. At most 8
-read bursts are in flight. ``m_axi_rready`` and ``m_axi_bready`` are high whenever
-the block has a request outstanding, because a read is only issued when its
-destination has room for all of its beats. Each channel can carry one beat per cycle
-when the slave allows. Write data follows the write addresses in order.
+read bursts are in flight, and at most 8 write bursts are issued without their response.
+``m_axi_rready`` and ``m_axi_bready`` are high in every cycle once reset has ended,
+because a read is only issued when its destination has room for all of its beats. Each
+channel can carry one beat per cycle when the slave allows. Write data follows the write
+addresses in order, and the first beat of a burst is sent only after its address has been
+accepted. A descriptor is read as one burst of 4 beats.
 
 A response of ``SLVERR`` or ``DECERR`` ends the job that caused it, with the status
-code of section 6.2, and the data of an error beat is discarded. The block never
-issues exclusive or locked accesses.
+code of section 6.2, and the data of an error beat is discarded. ``EXOKAY`` is taken as
+``OKAY``, and ``m_axi_rid`` and ``m_axi_bid`` are ignored. The block never issues
+exclusive or locked accesses.
 
 2.5 Interrupt
 -------------
 
 ``irq`` is the OR of the bits of ``IRQ_STATUS`` that are set in ``IRQ_ENABLE``. It is
-a level signal, registered, and low in reset.
+a level signal from a register, so it follows a change of either register by one cycle,
+and it is low in reset.
 
 3. Registers
 ============
@@ -164,7 +178,7 @@ Address    Name              Access  Reset        Description
 0x024      ``HP_BASE_HI``    RW      0            High-priority ring base [39:32] in bits 7:0
 0x028      ``HP_SIZE``       RW      0            Entries, 2 to 1024 (0: not set up)
 0x02C      ``HP_PI``         RW      0            Producer index (written by firmware)
-0x030      ``HP_CI``         RO      0            Consumer index (next descriptor to fetch)
+0x030      ``HP_CI``         RO      0            Consumer index (written by the block)
 0x040      ``NP_BASE_LO``    RW      0            Normal ring base [31:6]
 0x044      ``NP_BASE_HI``    RW      0            Normal ring base [39:32]
 0x048      ``NP_SIZE``       RW      0            Entries, 2 to 1024
@@ -175,7 +189,7 @@ Address    Name              Access  Reset        Description
 0x068      ``CQ_SIZE``       RW      0            Entries, 2 to 1024
 0x06C      ``CQ_PI``         RO      0            Next record slot (written by the block)
 0x070      ``CQ_CI``         RW      0            Consumer index (written by firmware)
-0x080      ``BP_SHIFT``      RW      0            BP input shift, 0 to 2 (bits 1:0)
+0x080      ``BP_SHIFT``      RW      0            BP input shift, bits 1:0 (section 3.6)
 0x084      ``BP_STABLE``     RW      2            ``STABLE_ITERS``, bits 5:0
 0x088      ``BP_OSC``        RW      2            ``OSC_REPEATS``, bits 5:0
 0x08C      ``BP_NOPROG``     RW      5            ``NO_PROGRESS_ITERS``, bits 5:0
@@ -207,9 +221,12 @@ Bit    Field         Access  Description
 9      ``NP_ABORT``  W1S     Start abort-and-drain of the normal ring
 =====  ============  ======  ====================================================
 
-Writing 1 to an abort bit clears the ring's enable bit in the same cycle and starts
-the drain (section 5.6). While a ring is aborting, writes to its enable bit are
-ignored. Setting an enable bit clears the ring's drained bit.
+The enable bits are written only with ``PSTRB[0]`` set and the abort bits only with
+``PSTRB[1]`` set. Writing 1 to an abort bit clears the ring's enable bit at the end of
+the access phase and starts the drain (section 5.6). A write that sets an abort bit and
+the same ring's enable bit leaves the ring disabled and aborting. While a ring is
+aborting, writes to its enable bit are ignored, and a second abort request has no further
+effect. Setting an enable bit clears the ring's drained bit.
 
 3.3 STATUS
 ----------
@@ -219,8 +236,9 @@ The fields of ``STATUS`` are given in the following table.
 =====  ===============  ============================================================
 Bit    Field            Description
 =====  ===============  ============================================================
-0      ``HP_BUSY``      The high-priority ring has accepted jobs without a record
-1      ``NP_BUSY``      The normal ring has accepted jobs without a record
+0      ``HP_BUSY``      The high-priority ring has descriptors whose read has completed
+                        and whose record has not been written
+1      ``NP_BUSY``      The same for the normal ring
 2      ``HP_DRAINED``   Abort of the high-priority ring has completed
 3      ``NP_DRAINED``   Abort of the normal ring has completed
 4      ``HALTED``       Both rings are halted after a completion-write error
@@ -230,7 +248,7 @@ Bit    Field            Description
 8      ``NP_ABORTING``  Abort of the normal ring is in progress
 =====  ===============  ============================================================
 
-``HALTED`` and ``FATAL`` are cleared only by reset.
+``HALTED`` and ``FATAL`` are set together and cleared only by reset.
 
 3.4 IRQ_STATUS and IRQ_ENABLE
 -----------------------------
@@ -243,15 +261,16 @@ Bit    Field            Set when
 0      ``RECORD``       A completion record is visible (after its phase write response)
 1      ``HP_DRAINED``   ``STATUS.HP_DRAINED`` rises
 2      ``NP_DRAINED``   ``STATUS.NP_DRAINED`` rises
-3      ``FATAL``        ``STATUS.FATAL`` rises
-4      ``ECC_UNCORR``   An uncorrectable store error is found
-5      ``ECC_CORR``     A correctable store error is found
-6      ``WATCHDOG``     An engine watchdog expires
+3      ``FATAL``        A completion record write returns an error
+4      ``ECC_UNCORR``   ``ECC_UNCORR`` counts (store, outcome cache or follower recheck)
+5      ``ECC_CORR``     ``ECC_CORR`` counts (store or outcome cache)
+6      ``WATCHDOG``     ``WDOG_EXP`` counts (BP, SCL or UCI encoder watchdog)
 7      ``INTERNAL``     ``INTERNAL_ERR`` counts
 =====  ===============  ==============================================================
 
-When a W1C write and a new event hit the same bit in the same cycle, the event wins
-and the bit stays set.
+A bit of ``IRQ_STATUS`` is set by its event whatever ``IRQ_ENABLE`` holds. When a W1C
+write and a new event hit the same bit in the same cycle, the event wins and the bit stays
+set.
 
 3.5 Rings
 ---------
@@ -263,22 +282,31 @@ register read 0 and ignore writes.
 
 A descriptor ring is empty when ``CI`` equals ``PI``. Firmware writes descriptors at
 ``PI`` and then advances ``PI`` (modulo ``SIZE``), so at most ``SIZE`` - 1 descriptors
-are outstanding. The block fetches the descriptor at ``CI`` while the ring is enabled,
-not aborting, not halted, not empty, and its reorder buffer has a free entry, and
-advances ``CI`` past a descriptor once the block will not read it again, and firmware can
-then reuse its slot at once. On the high-priority ring a fetched descriptor with
-``OCC_START`` holds ``CI`` at its slot until the block has taken it for processing, which
-for an occasion start is after the scan has read the whole occasion (section 5.3).
+are outstanding. The block reads descriptors in ring order from ``CI`` up to ``PI``
+while the ring is enabled, not aborting and not halted, and it issues a read only when
+the ring's reorder buffer has a free entry (16 on the high-priority ring, 4 on the
+normal ring), so several reads of one ring can be in flight. ``CI`` advances past a
+descriptor when its read completes and the block will not read it again, and firmware
+can then reuse its slot at once. On the high-priority ring a fetched descriptor with
+``OCC_START`` set, whatever its checks, holds ``CI`` at its slot until the block has taken
+it for processing, which for an occasion start is after the scan has read the whole
+occasion (section 5.3).
 
 The block writes records at ``CQ_PI`` and advances it. The completion ring is full when
 ``CQ_PI`` + 1 equals ``CQ_CI`` modulo ``CQ_SIZE``; the writer then waits. Firmware
 advances ``CQ_CI`` past the records that it has read.
 
-Writing ``BASE_LO``, ``BASE_HI`` or ``SIZE`` of a ring sets that ring's ``PI`` and
-``CI`` to 0. For the completion ring it also sets ``CQ_PI`` and ``CQ_CI`` to 0 and the
-phase to 1. These writes are accepted only while the ring is disabled or drained (for
-the completion ring, while both descriptor rings are disabled or drained and no record
-is pending); otherwise they raise ``PSLVERR`` and are ignored.
+A write of ``BASE_LO``, ``BASE_HI`` or ``SIZE`` with a strobe set is a ring set-up.
+It sets that ring's ``PI`` and ``CI`` to 0, and for the completion ring it sets ``CQ_PI``
+and ``CQ_CI`` to 0 and the phase to 1. A descriptor ring is active while it is enabled or
+aborting, and the completion ring is active while either descriptor ring is active or
+has an accepted job without a record (``STATUS.xx_BUSY``). A set-up write to an active
+ring raises ``PSLVERR`` and is ignored. A descriptor ring that was disabled without an
+abort can still have jobs in flight, and they complete with records as usual, their
+sequence numbers continuing. Descriptor reads issued before a set-up complete, and their
+descriptors are accepted and processed, but they do not move the new ring's ``CI``. Records
+written after a completion-ring set-up go to the new ring from index 0. To start from a
+quiet ring, firmware aborts it and waits for ``STATUS.xx_DRAINED`` before the set-up.
 
 3.6 BP settings and watchdogs
 -----------------------------
@@ -286,10 +314,11 @@ is pending); otherwise they raise ``PSLVERR`` and are ignored.
 ``BP_SHIFT`` is the right shift of the channel LLRs on entry to BP, and ``BP_STABLE``,
 ``BP_OSC`` and ``BP_NOPROG`` are the thresholds S, O and P of the termination rules. Their
 meaning is given in the architecture document, section 7, and a threshold of 0 turns its
-rule off. The engines sample these registers when they accept a job. Each watchdog counts
-the cycles of the job that its engine has accepted, and its reset value covers the longest
-legal job of that engine (for BP, 63 iterations at N = 512 and the load). A limit of 0 makes
-every job expire at once.
+rule off. ``BP_SHIFT`` is used from 0 to 2, and a value of 3 shifts by three bits under
+the same rounding rule. The engines sample these registers when they accept a job. Each
+watchdog counts the cycles of the job that its engine has accepted, and its reset value
+covers the longest legal job of that engine (for BP, 63 iterations at N = 512 and the
+load). A limit of 0 makes every job expire at once.
 
 The reset values of the BP registers, with the descriptor settings ``TERM`` CRC, ``BP_ITER``
 20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. At the Es/N0
@@ -305,10 +334,9 @@ resolves fewer than 80 % at E = 864.
 
 The error unit counts the SECDED results of the channel LLR store and the outcome cache,
 the final CRC recheck mismatches and the watchdog expiries. Each count saturates at
-0xFFFFFFFF and is cleared by a write of any value to its register (or by reset); an event in
-the cycle of the clearing write is counted after it. ``ECC_FIRST`` captures the first error
-after reset or after it was cleared, and a later error while it holds is only counted. Its
-fields are given in the following table.
+0xFFFFFFFF and is cleared by reset or by a write with any strobe set, whatever the data.
+``ECC_FIRST`` captures the first error after reset or after it was cleared, and a later
+error while it holds is only counted. Its fields are given in the following table.
 
 =====  ============  =================================================================
 Bits   Field         Description
@@ -324,9 +352,10 @@ Every row that a loader reads with an error counts one event, so one load of a s
 count several, and rows read after an uncorrectable one in the same load may count too.
 The error unit registers every event once, so a count, ``ECC_FIRST`` and the interrupt
 cause follow the error by one cycle, and an event in the setup or access cycle of a
-clearing write is counted after the clear. A write with ``PSTRB`` of zero clears nothing,
-and ``ECC_FIRST`` is cleared only by a write with ``PSTRB[3]`` set and bit 31 at 1. When
-both memories report an error in one cycle, both are counted and the store's is captured.
+clearing write is counted, or captured, after the clear. A write with ``PSTRB`` of zero
+clears nothing, and ``ECC_FIRST`` is cleared only by a write with ``PSTRB[3]`` set and
+bit 31 at 1. When both memories report an error in one cycle, both are counted and the
+store's is captured.
 A follower whose final recheck fails counts an ``INTERNAL_ERR`` and a cache event of
 ``ECC_UNCORR``. ``ECC_INJECT`` flips chosen bits of the SECDED code word of the next write to
 a chosen memory. Its fields are given in the following table. Injection is off at reset.
@@ -338,7 +367,7 @@ Bits   Field         Description
                      the write unless ``PERSIST`` is set
 1      ``DOUBLE``    Flip ``BIT1`` as well, so the error is uncorrectable
 2      ``PERSIST``   Inject on every write of ``MEM`` while ``ARM`` is set
-5:4    ``MEM``       0 channel LLR store, 1 outcome cache
+5:4    ``MEM``       0 channel LLR store, 1 outcome cache, 2 and 3 no memory
 15:8   ``BIT0``      Code-word bit to flip (store 0 to 103, cache 0 to 255)
 23:16  ``BIT1``      Second code-word bit, with ``DOUBLE``
 =====  ============  =================================================================
@@ -346,8 +375,12 @@ Bits   Field         Description
 The store's code word is data bits 0 to 95 followed by check bits 96 to 103, and the
 cache's code word is data bits 0 to 246 followed by check bits 247 to 255. A bit
 position outside the code word flips nothing, and with ``DOUBLE`` and ``BIT1`` equal to
-``BIT0`` the two flips cancel. A write of ``ECC_INJECT`` with ``PSTRB[0]`` in the cycle in
-which the block clears ``ARM`` wins.
+``BIT0`` the two flips cancel. The store takes the injection settings in the cycle of
+its write and the outcome cache a cycle or more before its write. When a write of
+``ECC_INJECT`` meets a memory write that is being prepared or injected, which of the two
+settings that memory write takes is free, and the written value holds for the writes
+after it. A write of ``ECC_INJECT`` with ``PSTRB[0]`` in the cycle in which the block
+clears ``ARM`` wins, and ``ARM`` keeps the written value.
 
 4. Descriptors
 ==============
@@ -419,16 +452,17 @@ No.   Status                    Failing condition
 5     ``ERR_K_N`` 0x14          decode K > N
 6     ``ERR_K_E`` 0x15          decode K > E
 7     ``ERR_UCI_CB`` 0x16       UCI code-block rule of section 4.4 fails
-8     ``ERR_OCC`` 0x17          ``OCC_START`` with ``OCC_CNT`` outside 1 to 48
+8     ``ERR_OCC`` 0x17          DCI with ``OCC_START`` and ``OCC_CNT`` outside 1 to 48
 9     ``ERR_RNTI`` 0x18         DCI with ``RNTI_CNT`` outside 1 to 4
 10    ``ERR_TERM`` 0x19         decode job with ``TERM`` = 3
 11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` set and either ``BP_ITER``
                                 = 0 or ``BP_SCALE`` outside 1 to 16
 12    ``ERR_LINK`` 0x1B         ``LINK`` on a PBCH or UCI job
 13    ``ERR_ALIGN`` 0x1C        UCI ``OUT_ADDR`` not 16-byte aligned
-14    ``ERR_OCC_VISIBLE`` 0x1D  ``OCC_START`` with ``OCC_CNT`` larger than the number of
-                                descriptors visible when it is fetched (``PI`` - ``CI``
-                                modulo ``SIZE``, counting this one)
+14    ``ERR_OCC_VISIBLE`` 0x1D  DCI with ``OCC_START`` and ``OCC_CNT`` larger than the
+                                number of descriptors visible in the cycle in which its
+                                read is issued (``PI`` minus its own index, modulo
+                                ``SIZE``, so it counts itself)
 ====  ========================  ========================================================
 
 Fields that a job type does not use are not checked (for example ``RNTI_CNT`` of a
@@ -471,7 +505,8 @@ Every accepted descriptor yields exactly one record. The records of one descript
 appear in the completion ring in that ring's order. Records of the two rings interleave
 in the order in which they complete, and this order between rings is free. Each record
 carries its ring and the ring's 16-bit sequence number, which counts fetched descriptors
-from 0 after reset, so a testbench matches records by ring and sequence number.
+from 0 after reset, wraps at 65,536 and is not restarted by a ring set-up, so a testbench
+matches records by ring and sequence number.
 
 A record is written in two steps, so that a poller never sees a half-written record:
 first all 32 bytes with the phase bit inverted (the value the slot held on the previous
@@ -538,10 +573,16 @@ A read error on a descriptor gives a record with ``ERR_DESC_SLVERR`` or
 ``ERR_DESC_DECERR``, ``TAG`` 0 and ``FOUND`` 0, and the ring continues with the next
 descriptor. A read error on an LLR or payload buffer completes that job with
 ``ERR_RD_SLVERR`` or ``ERR_RD_DECERR``. A write error on a UCI output completes that
-job with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR``. A write error on a completion record
-halts both rings, sets ``STATUS.FATAL`` and ``STATUS.HALTED`` and raises
-``IRQ_STATUS.FATAL``; the block then writes nothing more until reset. When several
-errors hit one job, the first one seen is reported.
+job with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR``. When several errors hit one job, the
+first one seen is reported.
+
+A write error on either write of a completion record halts both rings, sets
+``STATUS.FATAL`` and ``STATUS.HALTED`` and raises ``IRQ_STATUS.FATAL``. ``CQ_PI`` does not
+advance for that record. Until reset no descriptor is fetched and no record is written.
+Jobs already accepted still run, so their LLR and payload reads and UCI output writes can
+still appear on the bus, and their results wait in the reorder buffers with
+``STATUS.xx_BUSY`` set. An abort requested after the error never drains, so reset is the
+only way out.
 
 5.5 Store errors and watchdogs
 ------------------------------
@@ -562,12 +603,23 @@ job with ``ERR_WATCHDOG``. Each expiry is counted in ``WDOG_EXP`` and sets
 
 Writing ``CTRL.HP_ABORT`` or ``CTRL.NP_ABORT`` stops the ring's descriptor fetches, so
 descriptors not yet fetched are not accepted and get no record. A descriptor read
-already issued completes, and its descriptor is accepted and aborted. Every accepted
-job of the ring that has no result yet completes with ``ABORTED``; a job whose result
-reached the block's reorder buffer before the abort request keeps its result. AXI bursts
-already issued complete, read data is discarded and write bursts are finished. When the
-ring has no accepted job without a record and no transfer in flight, ``STATUS.xx_DRAINED``
-and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears.
+already issued completes and its descriptor is accepted. It completes ``ABORTED`` when it
+passes its field checks, and with its own status when a check or the read fails. Every
+accepted job of the ring that has no result yet completes with ``ABORTED``. A job whose
+result reached the block's reorder buffer no later than the access phase of the abort
+write keeps its result, and a record that is being written is finished. Section 5.3 gives
+the rule for the followers of an occasion.
+
+AXI bursts already issued complete, read data is discarded and write bursts are
+finished. A decode job that rate recovery has started, or that has been offered to it,
+still reads its whole LLR buffer (and linked buffer) before it completes, so read bursts
+for it can be issued after the abort request. The UCI encoder finishes the payload read
+and output writes that it has already requested, a request waiting for the bus included,
+and requests nothing more. When the ring has no accepted job without a record and none of
+its descriptor, scan, LLR, payload or output transfers is in flight, ``STATUS.xx_DRAINED``
+and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears. For a ring with nothing
+in flight, ``STATUS.xx_DRAINED`` is set at the end of the cycle after the access phase of
+the abort write.
 
 5.7 Requests that meet
 ----------------------
@@ -575,25 +627,42 @@ and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears.
 The outcome of requests that meet on one register or resource is given in the following
 table.
 
-===============================================  ===============================================
-Requests                                         Outcome
-===============================================  ===============================================
-W1C of an ``IRQ_STATUS`` bit and a new event      The bit stays set
-``PI`` written while a fetch of that ring is      The fetch completes; the new ``PI`` is used
-in flight                                         for the next fetch decision
-``CQ_CI`` written while the writer waits on a     The writer sees the new value in the next
-full ring                                         cycle and continues
-Abort request and a job result in one cycle       The result is kept (the job had finished)
-Abort request and a descriptor read in flight     The descriptor is accepted and aborted
-Completion ring full                              The writer waits; results wait in the reorder
-                                                  buffers; fetches stop when a reorder buffer is
-                                                  full; nothing is lost
-Ring register write while the ring is active      Ignored, ``PSLVERR``
-Enable bit written while the ring is aborting     Ignored
-Occasion start with candidates not yet visible    ``ERR_OCC_VISIBLE`` on the start descriptor,
-                                                  the rest processed ungrouped
-Records of the two rings ready together           Either order (free); each ring stays in order
-===============================================  ===============================================
+==================================================  ==============================================
+Requests                                            Outcome
+==================================================  ==============================================
+APB read of a register that the block updates       The read returns the value of its setup phase
+W1C of an ``IRQ_STATUS`` bit and a new event        The bit stays set
+Counter clear and a new event                       The event is counted after the clear
+``ECC_FIRST`` clear and a new error                 The new error is captured
+``ECC_INJECT`` write and a pending injection        Section 3.7: free, except that a write with
+                                                    ``PSTRB[0]`` wins over the block's clear of
+                                                    ``ARM``
+``PI`` written while a fetch of that ring is        The fetch completes, and the new ``PI`` is
+in flight                                           used from the next cycle
+``CQ_CI`` written while the writer waits on a       The writer sees the new value in the next
+full ring                                           cycle and continues
+Ring set-up while descriptor reads of that          The reads complete and their descriptors get
+ring are in flight                                  records, but they do not move the new ``CI``
+Ring set-up while the ring is active                Ignored, ``PSLVERR``
+Abort and enable in one ``CTRL`` write              The ring is disabled and aborting
+Enable bit written while the ring is aborting       Ignored
+Abort request and a job result in one cycle         The result is kept (the job had finished)
+Abort request and a record being written            The record is finished with its result
+Abort request and a descriptor read in flight       The descriptor is accepted and completes
+                                                    ``ABORTED``, or with its check or read status
+Abort request and an LLR read in flight             The job's whole buffer is read and discarded,
+                                                    then the job completes ``ABORTED``
+Abort request after a completion-write error        The ring never drains
+Completion ring full                                The writer waits, results wait in the reorder
+                                                    buffers and fetches stop when a reorder
+                                                    buffer is full, so nothing is lost
+Occasion start with candidates not yet visible      ``ERR_OCC_VISIBLE`` on the start descriptor,
+                                                    the rest processed ungrouped
+Records of the two rings ready together             Either order (free), and each ring stays in
+                                                    order
+Reset while AXI transfers are in flight             Section 2.2: the interconnect and memory are
+                                                    reset too, and no old response returns
+==================================================  ==============================================
 
 6. Completion records
 =====================
@@ -627,15 +696,17 @@ Word   Bits      Field            Description
                                   a_i at record bit 112 + i (byte 14 + i/8, bit i mod 8)
 =====  ========  ===============  ==============================================================
 
-Fields that do not apply are 0: a record without ``FOUND`` has ``RNTI``, ``RNTI_IDX`` and
-``PAYLOAD`` 0; payload bits at and above A are 0; ``METRIC`` is 0 unless SCL reported.
-``METRIC`` is the reported path's metric with every normalization offset of its decode
-added back, saturated at 1023.
-``ENGINE`` is 0 when the job ended outside an engine (a read error, an all-zero slot, or an
-abort while it waited for an engine). ``BP_ITERS`` and ``BP_CLASS`` describe the job's finished
-BP pass, which a later SCL decode keeps; a BP pass that was aborted or ended in a second store
-error reports 0 and not run. A BP miss that arrives while its ring aborts completes
-``ABORTED`` with ``ENGINE`` 1.
+Fields that do not apply are 0. A record without ``FOUND`` has ``RNTI``, ``RNTI_IDX`` and
+``PAYLOAD`` 0, payload bits at and above A are 0, and ``METRIC`` is 0 unless SCL reported
+the payload. ``METRIC`` is the reported path's metric with every normalization offset of
+its decode added back, saturated at 1023. ``ENGINE`` is 0 when a decode job ended outside
+an engine (a read error or an all-zero slot), and in every record of a UCI job, a rejected
+descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the job's
+finished BP pass, which a later SCL decode keeps, and a BP pass that ended in a second
+store error reports 0 and not run.
+
+An ``ABORTED`` record carries ``PHASE``, ``RING``, ``TAG``, ``SEQ`` and ``STATUS`` only, and
+every other field is 0, whatever the job had done before the abort.
 
 6.2 Status codes
 ----------------

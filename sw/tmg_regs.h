@@ -54,6 +54,7 @@
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
+#define TMG_BP_SHIFT_MAX        2u
 #define TMG_BP_THRESHOLD_MASK   0x0000003Fu
 #define TMG_WDOG_MASK           0x000FFFFFu
 
@@ -65,6 +66,9 @@
 #define TMG_ECC_FIRST_MEM(v)    (((v) >> 28) & 0x3u)
 #define TMG_ECC_FIRST_SYND(v)   (((v) >> 16) & 0x1FFu)
 #define TMG_ECC_FIRST_WHERE(v)  ((v) & 0x3FFu)
+#define TMG_ECC_FIRST_SLOT(v)   (((v) >> 5) & 0x7u)    /* store */
+#define TMG_ECC_FIRST_ROW(v)    ((v) & 0x1Fu)          /* store */
+#define TMG_ECC_FIRST_ENTRY(v)  ((v) & 0x3Fu)          /* outcome cache */
 #define TMG_ECC_MEM_STORE       0u
 #define TMG_ECC_MEM_CACHE       1u
 #define TMG_ECC_INJECT_ARM      (1u << 0)
@@ -81,6 +85,7 @@
 #define TMG_CTRL_NP_EN          (1u << 1)
 #define TMG_CTRL_HP_ABORT       (1u << 8)   /* write 1 to set, reads 0 */
 #define TMG_CTRL_NP_ABORT       (1u << 9)   /* write 1 to set, reads 0 */
+#define TMG_CTRL_EN_MASK        0x00000003u
 
 /* ===========================================================================
  * STATUS
@@ -113,6 +118,8 @@
  * =========================================================================== */
 #define TMG_RING_SIZE_MIN       2u
 #define TMG_RING_SIZE_MAX       1024u
+#define TMG_RING_SIZE_MASK      0x000007FFu
+#define TMG_RING_INDEX_MASK     0x000003FFu
 #define TMG_DESC_BYTES          64u
 #define TMG_RECORD_BYTES        32u
 #define TMG_DESC_BASE_ALIGN     64u
@@ -161,6 +168,11 @@
 #define TMG_D_AGG_SHIFT         8
 #define TMG_D_AGG_MASK          0x1Fu
 
+/* Words 4 and 5: RNTI i in word 4 + i / 2, bits 16 * (i % 2) up */
+#define TMG_D_RNTI_WORD(i)      (4u + (i) / 2u)
+#define TMG_D_RNTI_SHIFT(i)     (16u * ((i) % 2u))
+#define TMG_D_RNTI_MASK         0xFFFFu
+
 /* Word indices; 40-bit addresses keep bits 39:32 in the next word */
 #define TMG_D_WORD_CTRL         0
 #define TMG_D_WORD_K_E          1
@@ -183,6 +195,7 @@
 #define TMG_TERM_G              0u
 #define TMG_TERM_CRC            1u
 #define TMG_TERM_BOTH           2u
+#define TMG_TERM_RESERVED       3u
 
 /* Limits checked on every descriptor */
 #define TMG_LOG2N_MIN           5u
@@ -196,7 +209,9 @@
 #define TMG_E_MAX               8192u
 #define TMG_OCC_MAX             48u
 #define TMG_RNTI_MAX            4u
+#define TMG_BP_ITER_MIN         1u
 #define TMG_BP_ITER_MAX         63u
+#define TMG_BP_SCALE_MIN        1u
 #define TMG_BP_SCALE_MAX        16u
 
 /* ===========================================================================
