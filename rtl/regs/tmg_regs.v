@@ -400,8 +400,9 @@ module tmg_regs (
   assign clear_wdog_pulse = pulse_reg[PULSE_CLEAR_WDOG];
 
   // Set-up pulses leave one cycle after the write to keep the APB inputs off
-  // the paths into the command processor. The ring is disabled, and the next
-  // APB access phase is two cycles away, so the delay is not seen.
+  // the paths into the command processor. The index that the pulse clears
+  // reads 0 while the pulse is pending, because a read can take its answer
+  // in that cycle.
   reg [2:0] setup_reg;
 
   always @(posedge clk) begin
@@ -639,6 +640,12 @@ module tmg_regs (
       hit_wdog_exp:     read_data = wdog_count;
       default:          read_data = 32'd0;
     endcase
+
+    // Index cleared by a pending set-up
+    if ((hit_hp_ci && hp_setup_pulse) || (hit_np_ci && np_setup_pulse) ||
+        (hit_cq_pi && cq_setup_pulse)) begin
+      read_data = 32'd0;
+    end
   end
 
   // ===========================================================================
