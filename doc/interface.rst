@@ -549,10 +549,12 @@ own list (the lowest index where it appears); otherwise it reports ``NOT_FOUND``
 A follower is decoded as a job of its own, with its own RNTIs and ``FOLLOWER`` 0, when its
 leader has no decode outcome (the leader's record has any status other than ``OK`` and
 ``NOT_FOUND``), when the group's stored outcome is uncorrectable, or when the outcome fails
-the CRC recheck with the follower's matched RNTI. When a ring is aborted, a follower whose
-leader has a decode outcome completes from it; every other follower without a result
-completes ``ABORTED``. Abort and ring set-up end any scan in progress, and the candidates
-fetched after it are ungrouped.
+the CRC recheck with the follower's matched RNTI. A follower whose leader has no decode
+outcome does not read the outcome cache, so it never counts a cache event. Only a leader with
+a decode outcome writes the cache, and an ``ECC_INJECT`` armed for the cache is taken by the
+next such write. When a ring is aborted, a follower whose leader has a decode outcome
+completes from it; every other follower without a result completes ``ABORTED``. Abort and
+ring set-up end any scan in progress, and the candidates fetched after it are ungrouped.
 
 A descriptor inside an occasion can carry its own ``OCC_START``. It is a member of that
 occasion and starts no occasion of its own, but checks 8 and 14 still apply to it, and

@@ -574,6 +574,7 @@ module tmg_cmd (
   // ===========================================================================
   // Admission and follower completion
   // ===========================================================================
+  wire                    cache_clear;
   wire                    cache_wr_valid;
   wire                    cache_wr_ready;
   wire [       OCC_W-1:0] cache_wr_entry;
@@ -590,6 +591,7 @@ module tmg_cmd (
   wire                    cache_rd_valid;
   wire                    cache_rd_ready;
   wire [       OCC_W-1:0] cache_rd_entry;
+  wire                    cache_rd_stored;
   wire [     UNION_W-1:0] cache_rd_rntis;
   wire [             2:0] cache_rd_rnti_count;
   wire [             7:0] cache_rd_length;
@@ -647,6 +649,7 @@ module tmg_cmd (
       .head_use_result    (head_use_result[0]),
       .head_result        (head_result[0+:RESULT_DATA_W]),
       .retire             (retire[0]),
+      .cache_clear        (cache_clear),
       .cache_wr_valid     (cache_wr_valid),
       .cache_wr_ready     (cache_wr_ready),
       .cache_wr_entry     (cache_wr_entry),
@@ -663,6 +666,7 @@ module tmg_cmd (
       .cache_rd_valid     (cache_rd_valid),
       .cache_rd_ready     (cache_rd_ready),
       .cache_rd_entry     (cache_rd_entry),
+      .cache_rd_stored    (cache_rd_stored),
       .cache_rd_rntis     (cache_rd_rntis),
       .cache_rd_rnti_count(cache_rd_rnti_count),
       .cache_rd_length    (cache_rd_length),
@@ -687,6 +691,7 @@ module tmg_cmd (
   ) u_cache (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .clear                   (cache_clear),
       .wr_valid                (cache_wr_valid),
       .wr_ready                (cache_wr_ready),
       .wr_entry                (cache_wr_entry),
@@ -703,6 +708,7 @@ module tmg_cmd (
       .rd_valid                (cache_rd_valid),
       .rd_ready                (cache_rd_ready),
       .rd_entry                (cache_rd_entry),
+      .rd_stored               (cache_rd_stored),
       .rd_rntis                (cache_rd_rntis),
       .rd_rnti_count           (cache_rd_rnti_count),
       .rd_length               (cache_rd_length),

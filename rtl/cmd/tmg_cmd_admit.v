@@ -43,6 +43,7 @@ module tmg_cmd_admit (
     head_use_result,
     head_result,
     retire,
+    cache_clear,
     cache_wr_valid,
     cache_wr_ready,
     cache_wr_entry,
@@ -59,6 +60,7 @@ module tmg_cmd_admit (
     cache_rd_valid,
     cache_rd_ready,
     cache_rd_entry,
+    cache_rd_stored,
     cache_rd_rntis,
     cache_rd_rnti_count,
     cache_rd_length,
@@ -174,6 +176,7 @@ module tmg_cmd_admit (
   input wire retire;
 
   // Outcome cache
+  output wire cache_clear;
   output wire cache_wr_valid;
   input wire cache_wr_ready;
   output wire [OCC_W-1:0] cache_wr_entry;
@@ -190,6 +193,7 @@ module tmg_cmd_admit (
   output wire cache_rd_valid;
   input wire cache_rd_ready;
   output wire [OCC_W-1:0] cache_rd_entry;
+  input wire cache_rd_stored;
   output wire [UNION_W-1:0] cache_rd_rntis;
   output wire [COUNT_W-1:0] cache_rd_rnti_count;
   output wire [LENGTH_W-1:0] cache_rd_length;
@@ -284,6 +288,7 @@ module tmg_cmd_admit (
   // Role, leader and RNTI list are bound at admission and kept until the
   // entry retires, so a later scan cannot change them.
   reg  [      DEPTH-1:0] admitted_reg;
+  reg  [      DEPTH-1:0] opens_reg;
   reg  [      DEPTH-1:0] leads_reg;
   reg  [      DEPTH-1:0] follows_reg;
   reg  [      DEPTH-1:0] resolved_reg;
@@ -441,19 +446,23 @@ module tmg_cmd_admit (
   // ===========================================================================
   // A follower at the head reads its leader's cache entry. A usable outcome
   // completes it; otherwise it is sent as a job of its own, or aborted when
-  // its ring is aborting.
+  // its ring is aborting. A follower whose leader stored no outcome skips the
+  // read.
   reg  [              1:0] follow_state_reg;
   reg  [RESULT_DATA_W-1:0] follower_result_reg;
   wire                     head_follows;
   wire                     head_resolved;
+  wire                     lookup_due;
   wire                     read_start;
+  wire                     read_skip;
   wire                     unused_sizes;
 
   assign head_follows  = rob_head_valid && admitted_reg[rob_head_entry] &&
       follows_reg[rob_head_entry];
   assign head_resolved = resolved_reg[rob_head_entry];
-  assign read_start    = (follow_state_reg == FOLLOW_IDLE) && head_follows && !head_resolved &&
-      cache_rd_ready;
+  assign lookup_due = (follow_state_reg == FOLLOW_IDLE) && head_follows && !head_resolved;
+  assign read_start = lookup_due && cache_rd_stored && cache_rd_ready;
+  assign read_skip = lookup_due && !cache_rd_stored;
   assign unused_sizes = ^size[RING_SIZE_W-1:RING_IDX_W];
 
   always @(posedge clk) begin
@@ -465,6 +474,9 @@ module tmg_cmd_admit (
         FOLLOW_IDLE: begin
           if (read_start) begin
             follow_state_reg <= FOLLOW_READ;
+          end else if (read_skip) begin
+            follow_state_reg <= FOLLOW_SEND;
+            fallback_reg     <= 1'b1;
           end
         end
         FOLLOW_READ: begin
@@ -514,6 +526,7 @@ module tmg_cmd_admit (
   always @(posedge clk) begin
     if (!rst_n) begin
       admitted_reg <= {DEPTH{1'b0}};
+      opens_reg    <= {DEPTH{1'b0}};
       leads_reg    <= {DEPTH{1'b0}};
       follows_reg  <= {DEPTH{1'b0}};
       resolved_reg <= {DEPTH{1'b0}};
@@ -521,12 +534,14 @@ module tmg_cmd_admit (
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         if (retire && rob_head_entry == entry[ENTRY_W-1:0]) begin
           admitted_reg[entry] <= 1'b0;
+          opens_reg[entry]    <= 1'b0;
           leads_reg[entry]    <= 1'b0;
           follows_reg[entry]  <= 1'b0;
           resolved_reg[entry] <= 1'b0;
         end
         if (admit_state_reg == ADMIT_DECIDE && item_entry == entry[ENTRY_W-1:0]) begin
           admitted_reg[entry] <= 1'b1;
+          opens_reg[entry]    <= in_occasion_reg && (position_reg == {OCC_W{1'b0}});
           leads_reg[entry]    <= (role == ROLE_LEADER);
           follows_reg[entry]  <= item_job && !aborting && (role == ROLE_FOLLOWER);
         end
@@ -633,6 +648,9 @@ module tmg_cmd_admit (
   assign resend_valid = (admit_state_reg == ADMIT_FALLBACK_READ) && !aborting;
   assign resend_entry = rob_head_entry;
 
+  // Cache words of older occasions are dropped when the start descriptor of
+  // the next one retires, which is after their last follower in ring order.
+  assign cache_clear = retire && opens_reg[rob_head_entry];
   assign cache_wr_valid = retire && leads_reg[rob_head_entry];
   assign cache_wr_entry = leader_position_reg[rob_head_entry];
   assign cache_wr_outcome = rob_head_use_result &&
@@ -647,7 +665,7 @@ module tmg_cmd_admit (
   assign cache_wr_payload = rob_head_result[RS_PAYLOAD+:A_MAX];
   assign cache_wr_length = length_reg[rob_head_entry];
 
-  assign cache_rd_valid = (follow_state_reg == FOLLOW_IDLE) && head_follows && !head_resolved;
+  assign cache_rd_valid = lookup_due && cache_rd_stored;
   assign cache_rd_entry = leader_position_reg[rob_head_entry];
   assign cache_rd_rntis = own_rntis_reg[rob_head_entry];
   assign cache_rd_rnti_count = own_count_reg[rob_head_entry];

@@ -6,6 +6,7 @@
 module tmg_cmd_cache (
     clk,
     rst_n,
+    clear,
     wr_valid,
     wr_ready,
     wr_entry,
@@ -22,6 +23,7 @@ module tmg_cmd_cache (
     rd_valid,
     rd_ready,
     rd_entry,
+    rd_stored,
     rd_rntis,
     rd_rnti_count,
     rd_length,
@@ -59,6 +61,8 @@ module tmg_cmd_cache (
   localparam integer BEAT_W = 8;
   localparam integer BEAT_COUNT_W = 4;
   localparam integer PADDED_W = 144;
+  localparam integer ONES_W = 24;
+  localparam integer FEED_W = PADDED_W + ONES_W + BEAT_W;
 
   // Entry fields
   localparam integer C_OUTCOME_BIT = 0;
@@ -89,6 +93,7 @@ module tmg_cmd_cache (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
 
   // Leader outcome at its retirement
   input wire wr_valid;
@@ -109,6 +114,7 @@ module tmg_cmd_cache (
   input wire rd_valid;
   output wire rd_ready;
   input wire [OCC_W-1:0] rd_entry;
+  output wire rd_stored;
   input wire [UNION_W-1:0] rd_rntis;
   input wire [COUNT_W-1:0] rd_rnti_count;
   input wire [LENGTH_W-1:0] rd_length;
@@ -141,10 +147,13 @@ module tmg_cmd_cache (
   // ===========================================================================
   // The parity bits of a found outcome are recomputed and stored scrambled
   // with its RNTI, so a follower's recheck covers payload and RNTI alike.
+  // Both CRCs start from zero and take the 24 leading ones as data, after
+  // enough zeros to fill the first beat. Every beat is then whole, which
+  // keeps the partial-beat logic off the CRC loop.
   reg  [              1:0] write_state_reg;
   reg  [        OCC_W-1:0] write_entry_reg;
   reg  [ CACHE_DATA_W-1:0] write_data_reg;
-  reg  [     PADDED_W-1:0] shift_reg;
+  reg  [       FEED_W-1:0] shift_reg;
   reg  [     LENGTH_W-1:0] remaining_reg;
   reg                      first_beat_reg;
   reg  [ CACHE_WORD_W-1:0] code_reg;
@@ -152,7 +161,7 @@ module tmg_cmd_cache (
   wire                     write_take;
   wire                     beat_valid;
   wire                     beat_last;
-  wire [ BEAT_COUNT_W-1:0] beat_count;
+  wire [              2:0] write_pad;
   wire                     crc_valid;
   wire [             23:0] crc;
   wire [             23:0] parity;
@@ -165,7 +174,7 @@ module tmg_cmd_cache (
   assign write_take = wr_valid && wr_ready;
   assign beat_valid = (write_state_reg == WRITE_PARITY) && (remaining_reg != {LENGTH_W{1'b0}});
   assign beat_last  = (remaining_reg <= BEAT_W[LENGTH_W-1:0]);
-  assign beat_count = beat_last ? remaining_reg[BEAT_COUNT_W-1:0] : BEAT_W[BEAT_COUNT_W-1:0];
+  assign write_pad  = 3'd0 - wr_length[2:0];
   assign ram_write  = (write_state_reg == WRITE_RAM) && !read_start;
 
   // RNTI bit 15 scrambles parity bit 8 and RNTI bit 0 parity bit 23
@@ -188,10 +197,10 @@ module tmg_cmd_cache (
       .rst_n    (rst_n),
       .in_valid (beat_valid),
       .in_start (first_beat_reg),
-      .in_ones  (1'b1),
+      .in_ones  (1'b0),
       .in_poly  (CRC_POLY_24C),
       .in_data  (shift_reg[BEAT_W-1:0]),
-      .in_count (beat_count),
+      .in_count (BEAT_W[BEAT_COUNT_W-1:0]),
       .in_last  (beat_last),
       .out_valid(crc_valid),
       .out_crc  (crc)
@@ -210,8 +219,8 @@ module tmg_cmd_cache (
       taken_reg <= 1'b0;
       case (write_state_reg)
         WRITE_IDLE: begin
-          if (write_take) begin
-            write_state_reg <= (wr_outcome && wr_found) ? WRITE_PARITY : WRITE_ENCODE;
+          if (write_take && wr_outcome) begin
+            write_state_reg <= wr_found ? WRITE_PARITY : WRITE_ENCODE;
           end
         end
         WRITE_PARITY: begin
@@ -247,8 +256,8 @@ module tmg_cmd_cache (
       write_data_reg[C_RETRIED_BIT] <= wr_retried;
       write_data_reg[C_METRIC_LSB+:PM_W] <= wr_metric;
       write_data_reg[C_PAYLOAD_LSB+:A_MAX] <= wr_payload;
-      shift_reg <= {{(PADDED_W - A_MAX) {1'b0}}, wr_payload};
-      remaining_reg <= wr_length;
+      shift_reg <= {{(FEED_W - ONES_W - A_MAX) {1'b0}}, wr_payload, {ONES_W{1'b1}}} << write_pad;
+      remaining_reg <= wr_length + ONES_W[LENGTH_W-1:0] + {{(LENGTH_W - 3) {1'b0}}, write_pad};
       first_beat_reg <= 1'b1;
     end else if (beat_valid) begin
       shift_reg      <= shift_reg >> BEAT_W;
@@ -259,16 +268,17 @@ module tmg_cmd_cache (
       write_data_reg[C_PARITY_LSB+:24] <= parity;
     end
 
-    // Injected upsets flip bits of the stored code word
+    // Injected upsets flip bits of the stored code word. Two flips of one
+    // bit cancel, as in the store.
     if (write_state_reg == WRITE_ENCODE) begin
       for (flip = 0; flip < CACHE_WORD_W; flip = flip + 1) begin
         if (flip < CACHE_DATA_W) begin
           code_reg[flip] <= write_data_reg[flip] ^ (cache_inject_arm &&
-              ((inject_bit0 == flip[EI_BIT_W-1:0]) ||
+              ((inject_bit0 == flip[EI_BIT_W-1:0]) !=
                (inject_double && inject_bit1 == flip[EI_BIT_W-1:0])));
         end else begin
           code_reg[flip] <= write_check[flip-CACHE_DATA_W] ^ (cache_inject_arm &&
-              ((inject_bit0 == flip[EI_BIT_W-1:0]) ||
+              ((inject_bit0 == flip[EI_BIT_W-1:0]) !=
                (inject_double && inject_bit1 == flip[EI_BIT_W-1:0])));
         end
       end
@@ -300,6 +310,43 @@ module tmg_cmd_cache (
       .wdata(code_reg),
       .rdata(ram_rdata)
   );
+
+  // ===========================================================================
+  // Stored flags
+  // ===========================================================================
+  // The RAM is not reset and keeps the words of older occasions, so a word
+  // counts only while its flag is set. A leader without an outcome clears
+  // its flag and leaves the RAM alone.
+  reg     [DEPTH-1:0] stored_reg;
+  reg                 stored_read;
+  integer             slot;
+  integer             word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stored_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (write_take && wr_entry == slot[OCC_W-1:0]) begin
+          stored_reg[slot] <= wr_outcome;
+        end else if (clear) begin
+          stored_reg[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A position past the last word reads as not stored
+  always @(*) begin
+    stored_read = 1'b0;
+    for (word = 0; word < DEPTH; word = word + 1) begin
+      if (rd_entry == word[OCC_W-1:0]) begin
+        stored_read = stored_reg[word];
+      end
+    end
+  end
+
+  assign rd_stored = stored_read;
 
   // ===========================================================================
   // Follower lookup
@@ -367,22 +414,21 @@ module tmg_cmd_cache (
   // ===========================================================================
   // The stored payload runs through the same narrow CRC as at the write, and
   // the result, scrambled with the stored RNTI, must equal the stored parity.
-  reg  [    PADDED_W-1:0] check_shift_reg;
-  reg  [    LENGTH_W-1:0] check_remaining_reg;
-  reg                     check_first_reg;
-  wire                    check_beat_valid;
-  wire                    check_beat_last;
-  wire [BEAT_COUNT_W-1:0] check_beat_count;
-  wire                    recheck_done;
-  wire [            23:0] check_crc;
-  wire [            23:0] check_parity;
-  wire                    recheck_pass;
+  reg  [  FEED_W-1:0] check_shift_reg;
+  reg  [LENGTH_W-1:0] check_remaining_reg;
+  reg                 check_first_reg;
+  wire                check_beat_valid;
+  wire                check_beat_last;
+  wire [         2:0] check_pad;
+  wire                recheck_done;
+  wire [        23:0] check_crc;
+  wire [        23:0] check_parity;
+  wire                recheck_pass;
 
   assign check_beat_valid = (read_state_reg == READ_RECHECK) &&
       (check_remaining_reg != {LENGTH_W{1'b0}});
   assign check_beat_last = (check_remaining_reg <= BEAT_W[LENGTH_W-1:0]);
-  assign check_beat_count = check_beat_last ? check_remaining_reg[BEAT_COUNT_W-1:0] :
-      BEAT_W[BEAT_COUNT_W-1:0];
+  assign check_pad = 3'd0 - read_length_reg[2:0];
   assign recheck_pass = (check_parity == entry_reg[C_PARITY_LSB+:24]);
 
   generate
@@ -404,10 +450,10 @@ module tmg_cmd_cache (
       .rst_n    (rst_n),
       .in_valid (check_beat_valid),
       .in_start (check_first_reg),
-      .in_ones  (1'b1),
+      .in_ones  (1'b0),
       .in_poly  (CRC_POLY_24C),
       .in_data  (check_shift_reg[BEAT_W-1:0]),
-      .in_count (check_beat_count),
+      .in_count (BEAT_W[BEAT_COUNT_W-1:0]),
       .in_last  (check_beat_last),
       .out_valid(recheck_done),
       .out_crc  (check_crc)
@@ -415,9 +461,12 @@ module tmg_cmd_cache (
 
   always @(posedge clk) begin
     if (read_state_reg == READ_FILTER) begin
-      check_shift_reg     <= {{(PADDED_W - A_MAX) {1'b0}}, entry_reg[C_PAYLOAD_LSB+:A_MAX]};
-      check_remaining_reg <= read_length_reg;
-      check_first_reg     <= 1'b1;
+      check_shift_reg <= {
+        {(FEED_W - ONES_W - A_MAX) {1'b0}}, entry_reg[C_PAYLOAD_LSB+:A_MAX], {ONES_W{1'b1}}
+      } << check_pad;
+      check_remaining_reg <= read_length_reg + ONES_W[LENGTH_W-1:0] +
+          {{(LENGTH_W - 3) {1'b0}}, check_pad};
+      check_first_reg <= 1'b1;
     end else if (check_beat_valid) begin
       check_shift_reg <= check_shift_reg >> BEAT_W;
       check_remaining_reg <= check_beat_last ? {LENGTH_W{1'b0}} :

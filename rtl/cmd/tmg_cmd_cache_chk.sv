@@ -8,10 +8,15 @@ module tmg_cmd_cache_chk #(
 ) (
     input logic       clk,
     input logic       rst_n,
+    input logic       clear,
     input logic       wr_valid,
     input logic       wr_ready,
+    input logic [5:0] wr_entry,
+    input logic       wr_outcome,
     input logic       rd_valid,
     input logic       rd_ready,
+    input logic [5:0] rd_entry,
+    input logic       rd_stored,
     input logic       rd_done_pulse,
     input logic       ram_ce,
     input logic       ram_we,
@@ -47,15 +52,45 @@ module tmg_cmd_cache_chk #(
   assert property (ram_ce && !ram_we |=> !(ram_ce && !ram_we));
 
   // ===========================================================================
+  // Written entries
+  // ===========================================================================
+  // Entries that hold an outcome written since the start descriptor of the
+  // current occasion retired. The RAM is not reset, so any other word may be
+  // random or belong to an older occasion.
+  logic [63:0] written_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= '0;
+    end else begin
+      if (clear) begin
+        written_reg <= '0;
+      end
+      if (wr_valid && wr_ready) begin
+        written_reg[wr_entry] <= wr_outcome;
+      end
+    end
+  end
+
+  a_read_written :
+  assert property (ram_ce && !ram_we |-> written_reg[ram_addr]);
+
+  a_lookup_stored :
+  assert property (rd_valid |-> rd_stored && written_reg[rd_entry]);
+
+  // ===========================================================================
   // Lookup
   // ===========================================================================
+  a_event_from_read :
+  assert property (ecc_valid |-> $past(read_state == 3'd2 || read_state == 3'd5));
+
   a_done_from_lookup :
   assert property (rd_done_pulse |-> $past(read_state != 3'd0));
 
-  // A payload of at most 140 bits takes 18 beats of 8 bits, and the result
-  // comes in the one cycle of the wait state
+  // The 24 leading ones and a payload of at most 140 bits take 21 beats of 8
+  // bits, and the result comes in the one cycle of the wait state
   a_recheck_bounded :
-  assert property (read_state != 3'd4 ##1 read_state == 3'd4 |-> ##[1:18] read_state == 3'd5);
+  assert property (read_state != 3'd4 ##1 read_state == 3'd4 |-> ##[1:21] read_state == 3'd5);
 
   a_recheck_expected :
   assert property (recheck_done |-> read_state == 3'd5);

@@ -420,8 +420,18 @@ def job_result(job):
     )
 
 
+def error_result(status):
+    """A job that ended without a decode outcome, such as on an LLR read
+    error, outside every engine."""
+    result = dict.fromkeys(("FOUND", "FOLLOWER", "RNTI_IDX", "RNTI", "ENGINE", "BP_ITERS",
+                            "BP_CLASS", "RETRIED", "METRIC", "LEADER", "PAYLOAD"), 0)
+    result["STATUS"] = status
+    return result
+
+
 class Scheduler:
-    """Takes jobs and returns one result per job, in random order."""
+    """Takes jobs and returns one result per job, in random order. A job
+    whose ring and index are in errors ends with that status."""
 
     def __init__(self, dut, rng, ready_rate=0.7, delay=(1, 40)):
         self.dut = dut
@@ -431,6 +441,7 @@ class Scheduler:
         self.jobs = []
         self.pending = []
         self.returned = []
+        self.errors = {}
         self.hold = False
         self.released = 0
         self.manual = False
@@ -501,6 +512,8 @@ class Scheduler:
                     self.pending.remove(item)
                     job = item[1]
                     result = job_result(job)
+                    if (job["RING"], job["INDEX"]) in self.errors:
+                        result = error_result(self.errors[(job["RING"], job["INDEX"])])
                     if aborts[job["RING"]]:
                         result["STATUS"] = 0x40 if self.rng.random() < 0.5 else 0x01
                     result["RING"] = job["RING"]

@@ -9,7 +9,8 @@ from cocotb.triggers import FallingEdge
 
 from front_env import (
     AXI_DECERR, AXI_SLVERR, JOB_FIELDS, RESULT_FIELDS, Apb, DescReader, Memory, RecordWriter,
-    Scheduler, Watchdog, after_edge, cycles, job_result, pack, read, reset, start_clock, unpack,
+    Scheduler, Watchdog, after_edge, cycles, error_result, job_result, pack, read, reset,
+    start_clock, unpack,
 )
 from front_spec import (
     ABORTED, CHECK_CODES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, DCI,
@@ -248,10 +249,11 @@ def hp_plan(firmware, descriptor_errors=(), scan_errors=(), no_start=()):
 
 
 def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched=None,
-                  scan_errors=(), no_start=(), fallback=()):
+                  scan_errors=(), no_start=(), fallback=(), decode_errors=()):
     """Compares every record with the descriptor of its ring and sequence
-    number, and with the occasion plan of section 5.3. Returns the number of
-    records of each status."""
+    number, and with the occasion plan of section 5.3. decode_errors holds
+    the status of jobs that the scheduler ends without an outcome. Returns
+    the number of records of each status."""
     seen = {HP: 0, NP: 0}
     statuses = {}
     plan = hp_plan(firmware, descriptor_errors, scan_errors, no_start)
@@ -315,6 +317,8 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
         for name, value in want.items():
             assert job[name] == value, f"{context}: job field {name} {job[name]:#x}, {value:#x}"
         result = job_result(want)
+        if (ring, seq) in decode_errors:
+            result = error_result(decode_errors[(ring, seq)])
         if role == ROLE_LEADER:
             outcomes[seq] = result
         expected = filter_outcome(result, own) if ring == HP else filter_outcome(result, [])

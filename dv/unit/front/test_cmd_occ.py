@@ -7,11 +7,13 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from cocotb.types import LogicArray
+
 from front_env import AXI_SLVERR, after_edge, cycles, job_result, read
 from front_spec import (
     ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC, ERR_OCC_VISIBLE,
-    ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE, STATUS_HP_DRAINED,
-    addr, expected_check,
+    ERR_RD_SLVERR, ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE,
+    STATUS_HP_DRAINED, addr, expected_check,
 )
 from test_cmd import (
     Firmware, OfferMonitor, Source, check_record_writes, check_records, hp_plan, start_env,
@@ -19,6 +21,9 @@ from test_cmd import (
 
 SEED = 71
 CQ_BASE = 0x12_7800_0020
+CACHE_WORDS = 48
+CACHE_WORD_W = 256
+ROB_RESULT_W = 204
 POOL = (0x1111, 0x2222, 0x3333, 0x4444, 0x5555, 0x6666, 0x7777)
 FOLLOW_SEND = 2
 
@@ -717,3 +722,136 @@ async def skip_counts(dut, cycles_seen):
         cycle += 1
         if read(dut.rst_n) and read(fetch.fetched_start) and not read(fetch.hold_push):
             cycles_seen.append(cycle)
+
+
+# ---------------------------------------------------------------------------
+# Leaders without an outcome
+# ---------------------------------------------------------------------------
+class CacheReads:
+    """Entries read from the outcome cache RAM."""
+
+    def __init__(self, dut):
+        self.ram = dut.u_cmd.u_cache.u_ram
+        self.entries = []
+        cocotb.start_soon(self._run(dut))
+
+    async def _run(self, dut):
+        while True:
+            await FallingEdge(dut.clk)
+            if read(dut.rst_n) and read(self.ram.ce) and not read(self.ram.we):
+                self.entries.append(read(self.ram.addr))
+
+
+def unknown_contents(dut):
+    """Sets every word of the outcome cache and of the high-priority result
+    memory to X, as after power-up."""
+    cache = dut.u_cmd.u_cache.u_ram.g_fakeram7_64x256.g_column[0].u_macro
+    for word in range(CACHE_WORDS):
+        cache.mem[word].value = LogicArray("X" * CACHE_WORD_W)
+    results = dut.u_cmd.u_rob_hp.u_result.g_registers
+    for entry in range(16):
+        results.mem[entry].value = LogicArray("X" * ROB_RESULT_W)
+
+
+def found_template(source, rnti):
+    """A candidate whose decode the scheduler model reports as found with
+    its one RNTI."""
+    for _ in range(200):
+        template = source.dci(link=0)
+        probe = dict(IN_ADDR=template.in_addr, CCE=template.cce, RNTI_CNT=1, RNTI=rnti)
+        if job_result(probe)["FOUND"]:
+            return template
+    raise AssertionError("no buffer for which the scheduler model finds its RNTI")
+
+
+def without_outcome(source, templates):
+    """Eight members whose leaders at positions 1, 3 and 5 have no outcome:
+    rejected with ERR_OCC_VISIBLE, a failed fetch, a failed decode. Each is
+    followed by one member that lists RNTI 0x2222. The leader at position 0
+    has an outcome, which position 7 copies."""
+    first, second, third, fourth = templates
+    candidates = [member(source, first, [0x1111]),
+                  member(source, second, [0x3333], occ_start=1, occ_cnt=8),
+                  member(source, second, [0x2222]),
+                  member(source, third, [0x4444]),
+                  member(source, third, [0x5555, 0x2222]),
+                  member(source, fourth, [0x6666]),
+                  member(source, fourth, [0x2222, 0x7777]),
+                  member(source, first, [0x1111])]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    return candidates
+
+
+async def post_without_outcome(firmware, reader, scheduler, candidates, errors, decode_errors):
+    first = len(firmware.posted[HP])
+    size = firmware.size[HP]
+    fetch_slot = (firmware.pi[HP] + 3) % size
+    decode_slot = (firmware.pi[HP] + 5) % size
+    reader.inject(firmware.base[HP] + 64 * fetch_slot, AXI_SLVERR, length=64)
+    scheduler.errors[(HP, decode_slot)] = ERR_RD_SLVERR
+    errors[(HP, first + 3)] = ERR_DESC_SLVERR
+    decode_errors[(HP, first + 5)] = ERR_RD_SLVERR
+    await firmware.post(HP, candidates)
+    return first
+
+
+@cocotb.test()
+async def test_leader_without_outcome(dut):
+    """Followers of a leader without a decode outcome are decoded alone
+    with their own RNTIs, and the cache is not read for them. The leader is
+    rejected with ERR_OCC_VISIBLE, its fetch fails, or its decode ends with
+    a read error. The first occasion starts with the outcome cache and the
+    reorder buffer's results unknown. Before the second one, an occasion of
+    leaders that find RNTI 0x2222 leaves clean words at the same positions,
+    which a follower must not take. No cache event is raised."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 150000, SEED + 14, sizes=(64, 8, 64))
+    monitor = EccMonitor(dut)
+    reads = CacheReads(dut)
+    source = Source(rng)
+    unknown_contents(dut)
+    await firmware.setup()
+    templates = [found_template(source, 0x1111)] + [found_template(source, 0x2222)
+                                                     for _ in range(3)]
+    errors = {}
+    decode_errors = {}
+
+    # Unknown contents
+    start = await post_without_outcome(firmware, reader, scheduler,
+                                       without_outcome(source, templates), errors, decode_errors)
+    await finish(dut, firmware, 8)
+    assert set(reads.entries) == {0}, f"cache entries read {reads.entries}"
+
+    # Clean words of an older occasion at positions 1, 3 and 5
+    older = [member(source, source.dci(link=0), [0x1111])] + [
+        member(source, templates[position // 2 + 1] if position % 2 else source.dci(link=0),
+               [0x2222]) for position in range(1, 6)]
+    older[0].occ_start = 1
+    older[0].occ_cnt = len(older)
+    await firmware.post(HP, older)
+    await finish(dut, firmware, 14)
+    reads.entries.clear()
+    second = await post_without_outcome(firmware, reader, scheduler,
+                                        without_outcome(source, templates), errors,
+                                        decode_errors)
+    await finish(dut, firmware, 22)
+    assert set(reads.entries) == {0}, f"cache entries read {reads.entries}"
+
+    plan = roles(firmware, descriptor_errors=errors)
+    for first in (start, second):
+        assert plan[first + 1:first + 7] == [ROLE_LEADER, ROLE_FOLLOWER] * 3, plan
+    older_plan = plan[8:14]
+    assert older_plan.count(ROLE_LEADER) == 6, f"older occasion roles {older_plan}"
+    statuses = check_records(firmware, scheduler, descriptor_errors=errors,
+                             decode_errors=decode_errors)
+    assert statuses.get(ERR_OCC_VISIBLE) == 2 and statuses.get(ERR_DESC_SLVERR) == 2
+    assert statuses.get(ERR_RD_SLVERR) == 2, f"statuses {statuses}"
+    assert firmware.followers == [start + 7, second + 7], f"copied {firmware.followers}"
+    stale = [firmware.records[8 + position] for position in (1, 3, 5)]
+    assert all(record["found"] and record["rnti"] == 0x2222 for record in stale), stale
+    alone = {job["INDEX"] - firmware.posted[HP][first][1] for first in (start, second)
+             for job in scheduler.jobs if 0 <= job["INDEX"] - firmware.posted[HP][first][1] < 8}
+    assert {2, 4, 6} <= alone, f"followers sent alone {sorted(alone)}"
+    assert monitor.events == [] and monitor.internal == 0, f"cache events {monitor.events}"
+    watchdog.check()
