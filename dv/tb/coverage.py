@@ -1,32 +1,38 @@
 # ---------------------------------------------------------------------------
-# coverage.py : cover points C1 to C12 of the verification plan
+# coverage.py : functional cover points of the top-level runs
 # ---------------------------------------------------------------------------
 
+import atexit
+import json
+import os
+from pathlib import Path
+
+import numpy as np
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from pyuvm import uvm_subscriber
 
-from tmg_model import codecon, scl_fixed
+from tmg_model import bp, codecon, ratercv, scl_fixed, uci
+from tmg_model.block import group_key, unique
 from tmg_model.construct import PUNCTURING, REPETITION, SHORTENING, rate_matching_mode
-from tmg_model.layout import (RING_HP, RING_NP, ST_NOT_FOUND, ST_OK, TYPE_DCI, TYPE_PBCH,
-                              TYPE_UCI)
+from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOLVED,
+                              BP_UNCONVERGED, BP_WATCHDOG, ENGINE_BP, ENGINE_SCL, RING_HP,
+                              RING_NP, ST_ABORTED, ST_NOT_FOUND, ST_OK, TERM_BOTH, TERM_CRC,
+                              TERM_G, TYPE_DCI, TYPE_PBCH, TYPE_UCI)
 
 from .defs import D
 
 ROOT = "top"
+COVER_FILE = "cover_points.json"
+FORMAT_VERSION = 1
 MODES = (PUNCTURING, SHORTENING, REPETITION)
-
-# A decode job at N = 32 always fails ERR_K_N (K is at least 36), and
-# puncturing at N = 64 needs E >= 16K/7 >= 83 > N, so these bins stay out.
-UNREACHABLE = {
-    "C3": [(5, mode) for mode in MODES] + [(6, PUNCTURING)],
-}
+DECIDED = (ST_OK, ST_NOT_FOUND)
+CHANNEL_MAX = 31
 
 JOB_RING_BINS = [("DCI", "HP"), ("PBCH", "NP"), ("UCI", "NP"),
                  ("DCI", "NP"), ("PBCH", "HP"), ("UCI", "HP"),
                  ("unknown", "HP"), ("unknown", "NP")]
 FIELD_CODES = list(range(D.ST_ERR_TYPE, D.ST_ERR_OCC_VISIBLE + 1))
-CODE_BINS = [(log2n, mode) for log2n in range(5, 10) for mode in MODES
-             if (log2n, mode) not in UNREACHABLE["C3"]]
+CODE_BINS = [(log2n, mode) for log2n in range(5, 10) for mode in MODES]
 LIST_BINS = [(size, early) for size in (1, 2, 4, 8) for early in (False, True)]
 LEAF_BINS = ([(scl_fixed.RATE0, size) for size in (1, 2, 4, 8, 16, 32)]
              + [(scl_fixed.RATE1, size) for size in (1, 2, 4, 8, 16, 32)]
@@ -34,6 +40,64 @@ LEAF_BINS = ([(scl_fixed.RATE0, size) for size in (1, 2, 4, 8, 16, 32)]
              + [(scl_fixed.SPC, size) for size in (4, 8, 16, 32)])
 READ_ERROR_BINS = [(target, code) for target in ("llr", "descriptor")
                    for code in ("SLVERR", "DECERR")]
+
+# BP pass
+RESOLVED = "resolved"
+CONVERGED_G = "converged, G-matrix test"
+CONVERGED_STABLE = "converged, stable count"
+OSCILLATION = "oscillation"
+UNCONVERGED_CAP = "unconverged, iteration cap"
+UNCONVERGED_NOPROG = "unconverged, no progress"
+WATCHDOG = "watchdog"
+ALL_ZERO = "all-zero shifted input"
+BP_CLASS_BINS = [RESOLVED, CONVERGED_G, CONVERGED_STABLE, OSCILLATION, UNCONVERGED_CAP,
+                 UNCONVERGED_NOPROG, WATCHDOG, ALL_ZERO]
+TERM_NAMES = {TERM_G: "G-matrix", TERM_CRC: "CRC", TERM_BOTH: "both"}
+TERM_BINS = [(name, outcome) for name in TERM_NAMES.values() for outcome in ("resolved", "miss")]
+SHIFT_BINS = [0, 1, 2]
+SCALE_BINS = [1, 16]
+
+# Occasions and the outcome cache
+GROUP_OF_ONE = "group of one"
+GROUP_FOLLOWERS = "group with followers"
+FIFTH_RNTI = "fifth RNTI starts a group"
+GROUP_BINS = [GROUP_OF_ONE, GROUP_FOLLOWERS, FIFTH_RNTI]
+HIT_FOUND = "hit, outcome found"
+HIT_NOT_FOUND = "hit, outcome not found"
+ALONE_NO_OUTCOME = "follower decoded alone, leader without outcome"
+ALONE_UNCORRECTABLE = "follower decoded alone, uncorrectable entry"
+ALONE_RECHECK = "follower decoded alone, recheck mismatch"
+CACHE_BINS = [HIT_FOUND, HIT_NOT_FOUND, ALONE_NO_OUTCOME, ALONE_UNCORRECTABLE, ALONE_RECHECK]
+FILTER_BINS = ["leader", "follower"]
+ABORT_FOLLOWER_BINS = ["follower completes from its leader", "follower aborted"]
+
+# Watchdogs and injected errors
+BP_EXPIRY = "BP expiry, job to SCL"
+SCL_RETRY = "SCL first expiry, job retried"
+SCL_SECOND = "SCL second expiry, ERR_WATCHDOG"
+UCI_EXPIRY = "UCI expiry, ERR_WATCHDOG"
+WATCHDOG_BINS = [BP_EXPIRY, SCL_RETRY, SCL_SECOND, UCI_EXPIRY]
+MEMORY_NAMES = {D.ECC_MEM_STORE: "store", D.ECC_MEM_CACHE: "cache"}
+CODE_WORD_BITS = {D.ECC_MEM_STORE: 104, D.ECC_MEM_CACHE: 256}
+CORRECTED = "corrected"
+UNCORRECTABLE = "uncorrectable"
+ECC_BINS = [(memory, kind, repeat) for memory in MEMORY_NAMES.values()
+            for kind in (CORRECTED, UNCORRECTABLE) for repeat in ("once", "persistent")]
+
+# UCI
+UCI_BLOCK_BINS = ["CRC6", "CRC11", "one code block", "two code blocks", "PC bits",
+                  "no PC bits", "two code blocks, odd E"]
+LARGEST_E_ONE = "largest E, one code block"
+LARGEST_E_TWO = "largest E, two code blocks"
+UCI_RATE_BINS = [REPETITION, PUNCTURING, SHORTENING, LARGEST_E_ONE, LARGEST_E_TWO]
+UCI_E_MAX = {1: 8192, 2: 16383}
+
+# Corner cases of the requirements
+SATURATED_REPETITION = "repetition saturating every LLR"
+KILLED_FIRST_CRC = "every path killed in the leaf of the first CRC bit"
+UPSET_QUEUED = "uncorrectable store error with the next job queued"
+UCI_N32 = "UCI at N = 32"
+CORNER_BINS = [SATURATED_REPETITION, KILLED_FIRST_CRC, UPSET_QUEUED, UCI_N32]
 
 
 # ===========================================================================
@@ -44,7 +108,8 @@ def c1_job_ring(item):
     pass
 
 
-@CoverPoint(f"{ROOT}.c2.field_check_status", bins=FIELD_CODES)
+@CoverPoint(f"{ROOT}.c2.field_check_status", bins=FIELD_CODES,
+            bins_labels=[f"{code:#04x}" for code in FIELD_CODES])
 def c2_field_status(status):
     pass
 
@@ -99,46 +164,220 @@ def c12_reset(item):
     pass
 
 
+@CoverPoint(f"{ROOT}.c13.bp_termination", bins=BP_CLASS_BINS)
+def c13_bp_class(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c14.bp_termination_mode", bins=TERM_BINS)
+def c14_term(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c15.bp_input_shift", bins=SHIFT_BINS)
+def c15_shift(shift):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c16.bp_scale_extremes", bins=SCALE_BINS)
+def c16_scale(scale):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c17.occasion_groups", bins=GROUP_BINS)
+def c17_group(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c18.outcome_cache", bins=CACHE_BINS)
+def c18_cache(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c19.member_filter_drops_found", bins=FILTER_BINS)
+def c19_filter(role):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c20.abort_with_followers", bins=ABORT_FOLLOWER_BINS)
+def c20_abort_followers(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c21.watchdog_expiry", bins=WATCHDOG_BINS)
+def c21_watchdog(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c22.injected_error", bins=ECC_BINS)
+def c22_injected(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c23.uci_code_block", bins=UCI_BLOCK_BINS)
+def c23_uci_block(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c24.uci_rate_matching", bins=UCI_RATE_BINS)
+def c24_uci_rate(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c25.corner_case", bins=CORNER_BINS)
+def c25_corner(name):
+    pass
+
+
+# ===========================================================================
+# Export
+# ===========================================================================
+def bin_label(value):
+    if isinstance(value, tuple):
+        return ", ".join(bin_label(item) for item in value)
+    return str(value)
+
+
+def cover_points():
+    """Every cover point of the top level with its bins and hit counts."""
+    points = []
+    for name in sorted(coverage_db, key=_point_order):
+        item = coverage_db[name]
+        if name.count(".") != 2 or not name.startswith(ROOT + "."):
+            continue
+        bins = [{"bin": bin_label(value), "hits": int(hits)}
+                for value, hits in item.detailed_coverage.items()]
+        points.append({"name": name, "number": name.split(".")[1].upper(), "bins": bins})
+    return points
+
+
+def _point_order(name):
+    parts = name.split(".")
+    if len(parts) == 3 and parts[1][1:].isdigit():
+        return (0, int(parts[1][1:]), name)
+    return (1, 0, name)
+
+
+def export_json(path=None):
+    """Writes the cover points seen so far; the file is whole after each write."""
+    if path is None:
+        path = Path(os.environ.get("RUN_DIR", ".")) / COVER_FILE
+    path = Path(path)
+    content = {"format": FORMAT_VERSION, "seed": os.environ.get("COCOTB_RANDOM_SEED"),
+               "test_modules": os.environ.get("COCOTB_TEST_MODULES"),
+               "points": cover_points()}
+    temporary = path.with_suffix(".tmp")
+    temporary.write_text(json.dumps(content, indent=1) + "\n")
+    temporary.replace(path)
+
+
+_collector = None
+
+
+def finish_test():
+    """Takes the register accesses left after the last record and writes the file."""
+    if _collector is not None:
+        _collector.catch_up()
+    export_json()
+
+
+def _write_at_exit():
+    if _collector is None or "RUN_DIR" not in os.environ:
+        return
+    try:
+        export_json()
+    except OSError:
+        pass
+
+
+# Written again at interpreter exit, for a test that ended before its own write.
+atexit.register(_write_at_exit)
+
+
 # ===========================================================================
 # Collector
 # ===========================================================================
 TYPE_NAMES = {TYPE_DCI: "DCI", TYPE_PBCH: "PBCH", TYPE_UCI: "UCI"}
 RING_NAMES = {RING_HP: "HP", RING_NP: "NP"}
+CTRL_ABORT = {RING_HP: 1 << D.CTRL_HP_ABORT_BIT, RING_NP: 1 << D.CTRL_NP_ABORT_BIT}
+CTRL_ENABLE = {RING_HP: 1 << D.CTRL_HP_EN_BIT, RING_NP: 1 << D.CTRL_NP_EN_BIT}
+STATUS_DRAINED = {RING_HP: 1 << D.STAT_HP_DRAINED_BIT, RING_NP: 1 << D.STAT_NP_DRAINED_BIT}
+IRQ_DRAINED = {RING_HP: 1 << D.IRQ_HP_DRAINED_BIT, RING_NP: 1 << D.IRQ_NP_DRAINED_BIT}
+
+
+def _accepted(status):
+    return not D.ST_ERR_TYPE <= status <= D.ST_ERR_DESC_DECERR
 
 
 class FunctionalCoverage(uvm_subscriber):
-    """Samples C1 to C7, C10 and C11 from every matched record."""
+    """Samples the cover points from every matched record, the jobs as they
+    were published and the register accesses of the test."""
 
     def build_phase(self):
+        global _collector
         super().build_phase()
         self.cq_size = 0
+        self.env = None
+        self.history_done = 0
+        self.resets_done = 0
+        self.reset_cycles = []
+        self.abort_pending = {RING_HP: False, RING_NP: False}
+        self.drained = {RING_HP: False, RING_NP: False}
+        self.injection = None
+        self.injected = set()
+        self.counts = {D.REG_ECC_CORR: 0, D.REG_ECC_UNCORR: 0}
+        self.matched = {}
+        _collector = self
 
+    def _attach(self):
+        if self.env is not None:
+            return True
+        env = self.get_parent()
+        if getattr(env, "monitor", None) is None:
+            return False
+        self.env = env
+        env.monitor.reset_listeners.append(self.reset_cycles.append)
+        return True
+
+    # -------------------------------------------------------------------------
+    # Records
+    # -------------------------------------------------------------------------
     def write(self, item):
         entry, record = item
+        if self._attach():
+            self.catch_up()
         job = entry.job
         desc = job.desc if job is not None else None
+        self.matched[(entry.ring, entry.seq)] = (entry, record)
         if desc is None:
+            export_json()
             return
+        self._sample_plan(entry, record, desc)
+        if desc.type == TYPE_UCI:
+            self._sample_uci(record, desc)
+        else:
+            self._sample_decode(entry, record, job, desc)
+        self._sample_watchdog(record, job, desc)
+        export_json()
+
+    def _sample_plan(self, entry, record, desc):
         status = record.status
         if status not in (D.ST_ERR_DESC_SLVERR, D.ST_ERR_DESC_DECERR):
             c1_job_ring((TYPE_NAMES.get(desc.type, "unknown"), RING_NAMES[entry.ring]))
         if D.ST_ERR_TYPE <= status <= D.ST_ERR_OCC_VISIBLE:
             c2_field_status(status)
-
-        ran = status in (ST_OK, ST_NOT_FOUND) and desc.type in (TYPE_DCI, TYPE_PBCH)
+        ran = status in DECIDED and desc.type in (TYPE_DCI, TYPE_PBCH)
         if ran:
             mode = rate_matching_mode(desc.K, desc.E, desc.N)
             c3_code((desc.log2n, mode))
             c4_boundary(desc.E < desc.N and 16 * desc.K == 7 * desc.E)
             if desc.link:
                 c11_linked(True)
-        outcome = entry.outcome
-        scl = getattr(outcome, "scl", None)
+        scl = getattr(entry.outcome, "scl", None)
         if ran and scl is not None:
             c5_list((desc.list_size, bool(scl.early_stop)))
             if scl.found:
-                frozen = _frozen(desc)
-                for leaf in scl_fixed.plan_leaves(frozen):
+                for leaf in scl_fixed.plan_leaves(_tables(desc).frozen):
                     c6_leaf((leaf.kind, leaf.size))
         if status in (D.ST_ERR_RD_SLVERR, D.ST_ERR_RD_DECERR):
             c7_read_error(("llr", "SLVERR" if status == D.ST_ERR_RD_SLVERR else "DECERR"))
@@ -146,6 +385,272 @@ class FunctionalCoverage(uvm_subscriber):
             c7_read_error(("descriptor", "SLVERR" if status == D.ST_ERR_DESC_SLVERR
                            else "DECERR"))
 
+    # -------------------------------------------------------------------------
+    # Decode jobs
+    # -------------------------------------------------------------------------
+    def _sample_decode(self, entry, record, job, desc):
+        notes = job.notes.get("cover", {})
+        outcome = entry.outcome
+        predicted = record.same_fields(entry.record) == []
+        if desc.bp_en and record.status in DECIDED + (D.ST_ERR_ECC, D.ST_ERR_WATCHDOG):
+            self._sample_bp(record, desc, notes, outcome if predicted else None)
+        if entry.ring == RING_HP:
+            self._sample_occasion(entry, record, job, desc, notes)
+        retried = record.retried and not record.follower
+        if retried and self._store_upset_armed() and "cycle" in notes:
+            queued = self.env.scoreboard.expected[entry.ring]
+            if queued and queued[0].job is not None and \
+                    queued[0].job.notes.get("cover", {}).get("cycle", -1) <= notes["cycle"]:
+                c25_corner(UPSET_QUEUED)
+        if retried or record.status == D.ST_ERR_ECC:
+            self._injected_event(UNCORRECTABLE, D.ECC_MEM_STORE)
+        if predicted and outcome is not None and record.status in DECIDED:
+            self._sample_corners(record, job, desc, notes, outcome)
+
+    def _sample_bp(self, record, desc, notes, outcome):
+        bp_class = record.bp_class
+        settings = notes.get("bp")
+        if bp_class == BP_RESOLVED and record.engine == ENGINE_BP:
+            c13_bp_class(RESOLVED)
+        elif bp_class == BP_OSCILLATION:
+            c13_bp_class(OSCILLATION)
+        elif bp_class == BP_WATCHDOG:
+            c13_bp_class(WATCHDOG)
+        elif bp_class in (BP_CONVERGED, BP_UNCONVERGED) and outcome is not None \
+                and outcome.bp is not None and settings is not None:
+            for rule in ending_rules(outcome.bp, settings):
+                c13_bp_class(rule)
+        elif bp_class == BP_NOT_RUN and record.engine == ENGINE_SCL and outcome is not None \
+                and outcome.bp is not None and outcome.bp.cls == bp.CLASS_NOT_RUN:
+            c13_bp_class(ALL_ZERO)
+
+        if BP_RESOLVED <= bp_class <= BP_UNCONVERGED and record.bp_iters >= 1:
+            c14_term((TERM_NAMES.get(desc.term), "resolved" if bp_class == BP_RESOLVED
+                      else "miss"))
+            if settings is not None:
+                c15_shift(settings.shift)
+            c16_scale(desc.bp_scale)
+
+    def _sample_occasion(self, entry, record, job, desc, notes):
+        role = notes.get("occasion")
+        if role in (GROUP_OF_ONE, FIFTH_RNTI) and not record.follower and \
+                record.status in DECIDED:
+            c17_group(role)
+        aborting = self.abort_pending[entry.ring]
+        if entry.leader_seq is None:
+            outcome = entry.outcome
+            if outcome is not None and outcome.found and notes.get("grouped") and \
+                    record.status == ST_NOT_FOUND:
+                c19_filter("leader")
+            return
+
+        leader_entry, leader_record = self.matched.get((entry.ring, entry.leader_seq),
+                                                       (None, None))
+        if aborting:
+            if record.follower:
+                c20_abort_followers("follower completes from its leader")
+            elif record.status == ST_ABORTED:
+                c20_abort_followers("follower aborted")
+        if leader_record is None:
+            return
+        if record.follower and record.status in DECIDED:
+            c17_group(GROUP_FOLLOWERS)
+            c18_cache(HIT_FOUND if record.found else HIT_NOT_FOUND)
+            outcome = leader_entry.outcome if leader_entry is not None else None
+            if outcome is not None and outcome.found and record.status == ST_NOT_FOUND:
+                c19_filter("follower")
+        elif not record.follower and record.status in DECIDED:
+            outcome = leader_entry.outcome if leader_entry is not None else None
+            if leader_record.status not in DECIDED:
+                c18_cache(ALONE_NO_OUTCOME)
+            elif (D.ECC_MEM_CACHE, UNCORRECTABLE) in self.injected:
+                c18_cache(ALONE_UNCORRECTABLE)
+            elif outcome is not None and outcome.found and outcome.rnti in desc.job_rntis():
+                c18_cache(ALONE_RECHECK)
+
+    def _sample_corners(self, record, job, desc, notes, outcome):
+        if job.llr is None:
+            return
+        if desc.E >= desc.N:
+            unsaturated = _repetition_sums(job, desc)
+            if np.all(np.abs(unsaturated) > CHANNEL_MAX) and \
+                    np.all(np.abs(_recovered(job, desc)) == CHANNEL_MAX):
+                c25_corner(SATURATED_REPETITION)
+        scl = outcome.scl
+        if scl is not None and scl.early_stop and record.status == ST_NOT_FOUND:
+            rntis = notes.get("rntis", desc.job_rntis() if desc.type == TYPE_DCI else [])
+            if killed_at_first_crc(_recovered(job, desc), _tables(desc), desc.list_size,
+                                   rntis):
+                c25_corner(KILLED_FIRST_CRC)
+
+    # -------------------------------------------------------------------------
+    # UCI and watchdogs
+    # -------------------------------------------------------------------------
+    def _sample_uci(self, record, desc):
+        if record.status != ST_OK:
+            return
+        plan = uci.plan(desc.K, desc.E, desc.log2n)
+        c23_uci_block("CRC6" if plan.crc_length == 6 else "CRC11")
+        c23_uci_block("one code block" if plan.C == 1 else "two code blocks")
+        c23_uci_block("PC bits" if plan.n_pc else "no PC bits")
+        if plan.C == 2 and desc.E % 2:
+            c23_uci_block("two code blocks, odd E")
+        c24_uci_rate(plan.mode)
+        if desc.E == UCI_E_MAX[plan.C]:
+            c24_uci_rate(LARGEST_E_ONE if plan.C == 1 else LARGEST_E_TWO)
+        if desc.log2n == 5:
+            c25_corner(UCI_N32)
+
+    def _sample_watchdog(self, record, job, desc):
+        if desc.type == TYPE_UCI:
+            if record.status == D.ST_ERR_WATCHDOG:
+                c21_watchdog(UCI_EXPIRY)
+            return
+        if record.bp_class == BP_WATCHDOG and record.engine == ENGINE_SCL:
+            c21_watchdog(BP_EXPIRY)
+        if record.status == D.ST_ERR_WATCHDOG:
+            c21_watchdog(SCL_SECOND)
+        # Without a store upset armed in the test, only the SCL watchdog retries a job.
+        if record.retried and not record.follower and \
+                record.status in DECIDED + (D.ST_ERR_WATCHDOG,) and \
+                self.env is not None and not self._store_upset_armed():
+            c21_watchdog(SCL_RETRY)
+
+    def _store_upset_armed(self):
+        return (D.ECC_MEM_STORE, UNCORRECTABLE) in self.injected
+
+    # -------------------------------------------------------------------------
+    # Publication
+    # -------------------------------------------------------------------------
+    def published(self, ring, jobs, records, leaders, model):
+        """Notes what each job was published with, and its occasion role."""
+        if self._attach():
+            self.catch_up()
+        cycle = self.env.monitor.cycle if self.env is not None else 0
+        for job, record in zip(jobs, records):
+            notes = {"cycle": cycle}
+            if job.desc.is_decode and job.desc.bp_en:
+                notes["bp"] = model.bp_settings(job.desc)
+            job.notes["cover"] = notes
+        if ring == RING_HP:
+            self._note_occasions(jobs, records, leaders)
+
+    def _note_occasions(self, jobs, records, leaders):
+        descs = [job.desc for job in jobs]
+
+        def eligible(position):
+            desc = descs[position]
+            return (desc.type == TYPE_DCI and not desc.link
+                    and _accepted(records[position].status))
+
+        for position, head in enumerate(leaders):
+            if head is not None:
+                jobs[head].notes["cover"]["grouped"] = True
+                jobs[position].notes["cover"]["grouped"] = True
+        for position, desc in enumerate(descs):
+            if desc.type != TYPE_DCI:
+                continue
+            members = [q for q, head in enumerate(leaders) if head == position]
+            jobs[position].notes["cover"]["rntis"] = unique(
+                desc.job_rntis() + [r for q in members for r in descs[q].job_rntis()])
+
+        position = 0
+        while position < len(jobs):
+            start = descs[position]
+            if not (start.type == TYPE_DCI and start.occ_start and eligible(position)):
+                position += 1
+                continue
+            span = range(position, min(position + start.occ_cnt, len(jobs)))
+            for member in span:
+                if not eligible(member) or leaders[member] is not None:
+                    continue
+                key = group_key(descs[member])
+                same = [q for q in span if q != member and eligible(q)
+                        and group_key(descs[q]) == key]
+                earlier = [q for q in same if q < member]
+                notes = jobs[member].notes["cover"]
+                if not same:
+                    notes["occasion"] = GROUP_OF_ONE
+                elif earlier and _overflows(earlier[-1], member, leaders, descs):
+                    notes["occasion"] = FIFTH_RNTI
+            position = span.stop
+
+    # -------------------------------------------------------------------------
+    # Register accesses
+    # -------------------------------------------------------------------------
+    def catch_up(self):
+        """Applies the APB accesses and resets seen since the last call, in order."""
+        if self.env is None:
+            return
+        history = self.env.apb.history
+        while self.history_done < len(history):
+            cycle, kind, address, value, strb, error = history[self.history_done]
+            self._resets_before(cycle)
+            self.history_done += 1
+            if not error:
+                self._access(kind, address, value, strb)
+        self._resets_before(None)
+
+    def _resets_before(self, cycle):
+        while self.resets_done < len(self.reset_cycles) and \
+                (cycle is None or self.reset_cycles[self.resets_done] <= cycle):
+            self.resets_done += 1
+            self.abort_pending = {RING_HP: False, RING_NP: False}
+            self.drained = {RING_HP: False, RING_NP: False}
+            self.injection = None
+            self.counts = {D.REG_ECC_CORR: 0, D.REG_ECC_UNCORR: 0}
+            self.matched = {}
+
+    def _access(self, kind, address, value, strb):
+        if kind == "write":
+            # An enable write while the ring aborts is ignored, so only an enable
+            # after the drain was seen ends the abort here.
+            if address == D.REG_CTRL and strb & 0x3:
+                for ring in (RING_HP, RING_NP):
+                    if value & CTRL_ABORT[ring] and strb & 0x2:
+                        self.abort_pending[ring] = True
+                        self.drained[ring] = False
+                    elif value & CTRL_ENABLE[ring] and strb & 0x1 and self.drained[ring]:
+                        self.abort_pending[ring] = False
+            elif address == D.REG_ECC_INJECT and strb & 0x1 and value & (1 << D.EI_ARM_BIT):
+                self.injection = injection_kind(value)
+                if self.injection is not None:
+                    self.injected.add(self.injection[:2])
+            elif address in self.counts and strb:
+                self.counts[address] = 0
+            return
+
+        for ring in (RING_HP, RING_NP):
+            if address == D.REG_STATUS and value & STATUS_DRAINED[ring] or \
+                    address == D.REG_IRQ_STATUS and value & IRQ_DRAINED[ring]:
+                self.drained[ring] = True
+        if address in self.counts:
+            if value > self.counts[address]:
+                self._injected_event(CORRECTED if address == D.REG_ECC_CORR else UNCORRECTABLE)
+            self.counts[address] = value
+        elif address == D.REG_ECC_FIRST and value >> D.EF_VALID_BIT & 1:
+            memory = value >> D.EF_MEM_LSB & 0x3
+            self._injected_event(UNCORRECTABLE if value >> D.EF_UNCORR_BIT & 1 else CORRECTED,
+                                 memory)
+        elif address == D.REG_IRQ_STATUS:
+            if value >> D.IRQ_ECC_CORR_BIT & 1:
+                self._injected_event(CORRECTED)
+            if value >> D.IRQ_ECC_UNCORR_BIT & 1:
+                self._injected_event(UNCORRECTABLE)
+
+    def _injected_event(self, kind, memory=None):
+        """An error of `kind` was seen; it is the last armed injection's when that
+        injection makes errors of this kind in that memory."""
+        if self.injection is None:
+            return
+        armed_memory, armed_kind, persistent = self.injection
+        if armed_kind != kind or (memory is not None and memory != armed_memory):
+            return
+        c22_injected((MEMORY_NAMES[armed_memory], kind, "persistent" if persistent else "once"))
+
+    # -------------------------------------------------------------------------
+    # Other samples
+    # -------------------------------------------------------------------------
     def completed(self, number, size):
         """Record `number` (from 0 after set-up) became visible."""
         if number == size:
@@ -167,22 +672,117 @@ class FunctionalCoverage(uvm_subscriber):
 
     def report(self, log):
         log("functional coverage (hits per bin, cumulative over the run)")
-        for name in sorted(coverage_db):
-            item = coverage_db[name]
-            if name.count(".") != 2 or not name.startswith(ROOT):
-                continue
-            log(f"  {name[len(ROOT) + 1:]:42s} {item.coverage:3d} of {item.size:3d} bins")
-            missed = [str(bin_) for bin_, hits in item.detailed_coverage.items() if not hits]
+        for point in cover_points():
+            bins = point["bins"]
+            hit = sum(1 for item in bins if item["hits"])
+            log(f"  {point['name'][len(ROOT) + 1:]:42s} {hit:3d} of {len(bins):3d} bins")
+            missed = [item["bin"] for item in bins if not item["hits"]]
             if missed:
-                log(f"      not hit: {', '.join(missed)}")
-        for name, bins in UNREACHABLE.items():
-            log(f"  {name} bins left out as unreachable: {bins}")
+                log(f"      not hit: {'; '.join(missed)}")
 
     @staticmethod
     def export(path):
         coverage_db.export_to_yaml(str(path))
 
 
-def _frozen(desc):
+# ===========================================================================
+# Helpers
+# ===========================================================================
+def injection_kind(value):
+    """(memory, kind, persistent) of an armed ECC_INJECT value, or None when
+    no bit of the code word is flipped."""
+    memory = value >> D.EI_MEM_LSB & 0x3
+    if memory not in CODE_WORD_BITS:
+        return None
+    width = CODE_WORD_BITS[memory]
+    bit0 = value >> D.EI_BIT0_LSB & 0xFF
+    bit1 = value >> D.EI_BIT1_LSB & 0xFF
+    flips = {bit0} if bit0 < width else set()
+    if value >> D.EI_DOUBLE_BIT & 1 and bit1 < width:
+        flips ^= {bit1}
+    if not flips:
+        return None
+    kind = CORRECTED if len(flips) == 1 else UNCORRECTABLE
+    return memory, kind, bool(value >> D.EI_PERSIST_BIT & 1)
+
+
+def ending_rules(result, settings):
+    """Termination rules that hold at the last iteration of a converged or
+    unconverged BP pass, replayed from the model's iteration trace."""
+    if result.internal_error:
+        return []
+    rules = bp.Termination(settings)
+    trace = result.trace
+    for index, step in enumerate(trace):
+        repeats = step.t >= 3 and step.u == trace[index - 2].u
+        rules.update(step.t, step.flips, repeats)
+    last = trace[-1]
+    decided = rules.decide(last.t, last.g_pass, last.crc_pass != 0)
+    if decided != result.cls or last.t != result.iters:
+        raise AssertionError(f"BP rule replay ends in class {decided} at iteration {last.t}, "
+                             f"the model's pass in class {result.cls} at {result.iters}")
+    held = []
+    if result.cls == bp.CLASS_CONVERGED:
+        if settings.term == TERM_G and last.g_pass:
+            held.append(CONVERGED_G)
+        if settings.stable and rules.stable >= settings.stable:
+            held.append(CONVERGED_STABLE)
+    elif result.cls == bp.CLASS_UNCONVERGED:
+        if last.t >= settings.iter_cap:
+            held.append(UNCONVERGED_CAP)
+        if settings.noprog and rules.noprog >= settings.noprog:
+            held.append(UNCONVERGED_NOPROG)
+    return held
+
+
+def killed_at_first_crc(llr6, tables, list_size, rntis):
+    """True when the last path dies in the leaf that holds the first CRC bit
+    in decoding order."""
+    result = scl_fixed.decode_scl(llr6, tables, list_size, rntis, trace=True)
+    if not result.early_stop:
+        raise AssertionError("SCL replay with trace does not stop early as the model did")
+    crc_positions = tables.info_positions[tables.is_crc]
+    if crc_positions.size == 0:
+        return False
+    first = int(crc_positions.min())
+    kills = [event for event in result.trace if event.kind == "kill"]
+    if not kills:
+        return False
+    leaf = kills[-1].leaf
+    return leaf.start <= first < leaf.start + leaf.size
+
+
+def _overflows(earlier, member, leaders, descs):
+    """The group of `earlier`, as formed up to `member`, cannot take its RNTIs."""
+    head = earlier if leaders[earlier] is None else leaders[earlier]
+    union = []
+    for position in range(head, member):
+        if position == head or leaders[position] == head:
+            union = unique(union + descs[position].job_rntis())
+    return len(unique(union + descs[member].job_rntis())) > 4
+
+
+def _tables(desc):
     job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
-    return codecon.build_tables(job_type, desc.log2n, desc.K, desc.E).frozen
+    return codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
+
+
+def _repetition_sums(job, desc):
+    """Sum of the saturated input LLRs at each circular-buffer position, without
+    the saturation of the accumulator."""
+    sums = np.zeros(desc.N, dtype=np.int64)
+    buffers = [job.llr] + ([job.linked] if desc.link and job.linked is not None else [])
+    for data in buffers:
+        values = np.clip(np.frombuffer(data, dtype=np.int8).astype(np.int64)[:desc.E],
+                         -CHANNEL_MAX, CHANNEL_MAX)
+        np.add.at(sums, np.arange(values.size) % desc.N, values)
+    return sums
+
+
+def _recovered(job, desc):
+    primary = np.frombuffer(job.llr, dtype=np.int8).astype(np.int64)
+    linked = None
+    if desc.link and job.linked is not None:
+        linked = np.frombuffer(job.linked, dtype=np.int8).astype(np.int64)
+    llr6, _ = ratercv.recover(primary, desc.K, desc.N, linked)
+    return llr6

@@ -17,6 +17,7 @@ from tmg_model.layout import RING_HP, RING_NP
 
 from .apb_agent import ApbAgent
 from .axi_memory import AxiMemory
+from . import coverage
 from .coverage import FunctionalCoverage
 from .defs import D
 from .firmware import OFF_CI, RING_REG, Firmware
@@ -228,4 +229,7 @@ def _stable_hash(text):
 
 
 async def run(test_class):
-    await uvm_root().run_test(test_class)
+    try:
+        await uvm_root().run_test(test_class)
+    finally:
+        coverage.finish_test()

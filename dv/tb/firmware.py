@@ -317,6 +317,7 @@ class Firmware(uvm_component):
                 job.notes["seq"] = record.seq
                 job.notes["predicted"] = record
                 self.scoreboard.expect(entry)
+            self.coverage.published(ring, jobs, records, leaders, self.model)
 
     def _allow_buffers(self, job, record):
         """Buffers of an accepted job may be read; a rejected one's never."""
