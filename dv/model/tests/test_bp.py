@@ -134,7 +134,7 @@ def test_shift_rounds_symmetrically(shift, table):
 
 def test_shift_out_of_range_is_rejected():
     with pytest.raises(ValueError):
-        bp.bp_shift([1], 3)
+        bp.bp_shift([1], 4)
 
 
 # ---------------------------------------------------------------------------

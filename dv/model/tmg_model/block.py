@@ -223,7 +223,7 @@ class BlockModel:
 
     def _ring_idle(self, ring):
         state = self.rings[ring]
-        return not state.enabled or state.drained
+        return not (state.enabled or state.aborting)
 
     def apb_read(self, address):
         """(data, pslverr) of an APB read."""
@@ -266,10 +266,14 @@ class BlockModel:
             if mask:
                 self.wdog_expiries = 0
             return 0
-        if address in (REG_ID, REG_STATUS, REG_INTERNAL_ERR) or address in READ_ONLY_COUNTERS:
+        if address == REG_INTERNAL_ERR:
+            if mask:
+                self.internal_errors = 0
+            return 0
+        if address in (REG_ID, REG_STATUS) or address in READ_ONLY_COUNTERS:
             return 0
         if address == REG_CTRL:
-            self._write_ctrl(data & mask)
+            self._write_ctrl(data & mask, enables_written=bool(strb & 0x1))
             return 0
         if address == REG_IRQ_STATUS:
             self.irq_status &= ~(data & mask & IRQ_MASK)
@@ -289,7 +293,7 @@ class BlockModel:
             return 1
         return self._write_ring(ring, offset, data, mask)
 
-    def _write_ctrl(self, value):
+    def _write_ctrl(self, value, enables_written=True):
         for ring, enable, abort in ((RING_HP, CTRL_HP_EN, CTRL_HP_ABORT),
                                     (RING_NP, CTRL_NP_EN, CTRL_NP_ABORT)):
             state = self.rings[ring]
@@ -298,7 +302,7 @@ class BlockModel:
                 state.aborting = True
                 self._finish_abort(ring)
                 continue
-            if state.aborting:
+            if state.aborting or not enables_written:
                 continue
             wanted = bool(value & enable)
             if wanted and not state.enabled:
@@ -315,15 +319,18 @@ class BlockModel:
     def _write_ring(self, ring, offset, data, mask):
         state = self.cq if ring == "cq" else self.rings[ring]
         read_only = OFF_PI if ring == "cq" else OFF_CI
+        index = OFF_CI if ring == "cq" else OFF_PI
         if offset == read_only:
             return 0
 
         def merged(old):
             return (old & ~mask) | (data & mask)
 
-        index_register = (ring != "cq" and offset == OFF_PI) or (ring == "cq" and offset == OFF_CI)
-        if index_register:
-            current = state.pi if ring != "cq" else state.ci
+        # PI, or CQ_CI of the completion ring
+        if offset == index:
+            if not mask:
+                return 0
+            current = state.ci if ring == "cq" else state.pi
             new = merged(current)
             if new >= state.size:
                 return 1
@@ -334,12 +341,15 @@ class BlockModel:
                 state.pi = new
             return 0
 
+        # Ring set-up
         if ring == "cq":
             idle = all(self._ring_idle(r) for r in self.rings) and not self.pending
         else:
             idle = self._ring_idle(ring)
         if not idle:
             return 1
+        if not mask:
+            return 0
         low_bits = 0x1F if ring == "cq" else 0x3F
         if offset == OFF_BASE_LO:
             low = merged(state.base & 0xFFFFFFFF) & ~low_bits & 0xFFFFFFFF
