@@ -106,6 +106,35 @@ scan's 32-byte reads (words 0 to 7). A leader job carries the union of RNTIs in 
 High-priority jobs carry ``J_OUT_ADDR`` = 0. A follower recheck mismatch pulses
 ``internal_err_pulse`` together with an uncorrectable cache event.
 
+The cache RAM is not reset, so every cache word has a stored flag, which is reset. A leader
+sets the flag of its word at its retirement when it has a decode outcome, and clears it
+without writing the RAM when it has none. All flags are cleared when the start descriptor of
+an occasion retires, because every follower of an older occasion has completed by then. A
+follower whose leader's flag is clear is sent as a job of its own without a cache read, so a
+word from before reset or from an older occasion is never read. Both CRC calculators of the
+cache start from zero and take the 24 leading ones as data, after up to seven zeros that fill
+the first beat. Every beat is then a whole byte, and a parity or recheck pass of a payload of
+A bits takes 3 + ceil(A/8) beats.
+
+The sizes of the command processor are parameters, given in the following table. The
+defaults are the shipped sizes, and a reduced build for the formal proofs sets smaller ones.
+Ring sizes are registers and need no parameter. Any other combination stops the build.
+
+=================  ============  ==============================================================
+Parameter          Default       Meaning and allowed values
+=================  ============  ==============================================================
+``HAS_UCI``        1             UCI jobs leave on the job stream (0: they complete
+                                 ``UNSUPPORTED``)
+``HP_ROB_DEPTH``   16            High-priority reorder buffer entries, a power of two from 2
+                                 to 16
+``NP_ROB_DEPTH``   4             Normal reorder buffer entries, a power of two from 2 to 16
+``OCC_ENTRIES``    48            Largest ``OCC_CNT`` and rows of the group table, 2 to 48. A
+                                 smaller value also lowers the limit of check 8 (``ERR_OCC``)
+``CACHE_ENTRIES``  48            Outcome cache words, ``OCC_ENTRIES`` to 64. Up to 16 words
+                                 the RAM wrapper builds the cache from registers
+``SCAN_READS``     4             Scan reads in flight, 1 to 7
+=================  ============  ==============================================================
+
 4. tmg_dma
 ==========
 
@@ -294,6 +323,25 @@ The SCL engine's ports are given in the following listing.
 
 The engine ignores the lanes of rows at or past N/16 and of info entries at or past K,
 whatever they hold, and the order of the table writes is free.
+
+The engine's sizes follow two macros of the shared definitions, so one RTL builds both the
+shipped engine and the reduced engine that the layout takes. The macros are given in the
+following table.
+
+=====================  =======  =======  ===================================================
+Macro                  Shipped  Layout   Sizes that follow it
+=====================  =======  =======  ===================================================
+``TMG_LIST_MAX``       8        2        Paths (PE lanes, leaf units, list slots, partial
+                                         sums, decided bits, CRC states), path index width,
+                                         sorter lanes (two per path)
+``TMG_LOG2N_MAX_DEC``  9        7        Channel array (N/16 rows), path LLR blocks (stages 1
+                                         to log2 N - 1), partial-sum stages, frozen set
+=====================  =======  =======  ===================================================
+
+``TMG_LIST_MAX`` must be 2 or 8, because the sorter accepts no other list maximum. A reduced
+engine decodes list sizes up to ``TMG_LIST_MAX`` and N up to 2^``TMG_LOG2N_MAX_DEC``, and a
+job beyond either must not be offered to it. Its ports keep the shipped widths. The unit run
+``scl_reduced`` runs the unit testbench on the layout's sizes.
 
 10. tmg_sorter
 ==============

@@ -44,12 +44,14 @@ module tmg_scl (
   `include "tmg_defs.vh"
 
   localparam integer PATHS = LIST_MAX;
-  localparam integer PATH_W = 3;
+  localparam integer PATH_W = (PATHS > 1) ? $clog2(PATHS) : 1;
   localparam integer PES = 64;
   localparam integer FAST = 32;
   localparam integer LEVEL_W = 4;
   localparam integer ENTRY_W = 34;
   localparam integer WINDOW_W = PES * SCL_LLR_W;
+  localparam integer CH_ROW_W = $clog2(NMAX_DEC / 16);
+  localparam integer STAGES = LOG2N_MAX_DEC - 1;
 
   input wire clk;
   input wire rst_n;
@@ -260,6 +262,7 @@ module tmg_scl (
   wire [              1:0] head_kind;
   wire [      LEVEL_W-1:0] head_level;
   wire [              8:0] head_start;
+  wire [      LEVEL_W-1:0] head_entry_stage;
   wire [              7:0] head_base;
   wire [              5:0] head_count;
   wire                     head_last;
@@ -313,31 +316,32 @@ module tmg_scl (
       .DATA_W (TBL_ENTRY_W),
       .RNTI_W (RNTI_W)
   ) u_prefetch (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (start_reg),
-      .scrambled   (scrambled_reg),
-      .rnti        (rnti_reg),
-      .leaf_valid  (plan_valid),
-      .leaf_ready  (plan_ready),
-      .leaf_kind   (plan_kind),
-      .leaf_level  (plan_level),
-      .leaf_start  (plan_start),
-      .leaf_base   (plan_base),
-      .leaf_count  (plan_count),
-      .leaf_last   (plan_last),
-      .info_rd_base(info_rd_base),
-      .info_rd_data(info_rd_data),
-      .head_valid  (head_valid),
-      .head_filled (head_filled),
-      .head_kind   (head_kind),
-      .head_level  (head_level),
-      .head_start  (head_start),
-      .head_base   (head_base),
-      .head_count  (head_count),
-      .head_last   (head_last),
-      .head_entries(head_entries),
-      .head_release(head_release)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start_reg),
+      .scrambled       (scrambled_reg),
+      .rnti            (rnti_reg),
+      .leaf_valid      (plan_valid),
+      .leaf_ready      (plan_ready),
+      .leaf_kind       (plan_kind),
+      .leaf_level      (plan_level),
+      .leaf_start      (plan_start),
+      .leaf_base       (plan_base),
+      .leaf_count      (plan_count),
+      .leaf_last       (plan_last),
+      .info_rd_base    (info_rd_base),
+      .info_rd_data    (info_rd_data),
+      .head_valid      (head_valid),
+      .head_filled     (head_filled),
+      .head_kind       (head_kind),
+      .head_level      (head_level),
+      .head_start      (head_start),
+      .head_entry_stage(head_entry_stage),
+      .head_base       (head_base),
+      .head_count      (head_count),
+      .head_last       (head_last),
+      .head_entries    (head_entries),
+      .head_release    (head_release)
   );
 
   // ===========================================================================
@@ -348,7 +352,8 @@ module tmg_scl (
   wire               leaf_go;
   wire [        1:0] leaf_kind;
   wire [LEVEL_W-1:0] leaf_level;
-  wire [        8:0] leaf_start;
+  wire [LEVEL_W-1:0] next_level;
+  wire [        8:0] next_start;
   wire               last_issued;
   wire               rd_valid;
   wire [LEVEL_W-1:0] rd_stage;
@@ -365,6 +370,7 @@ module tmg_scl (
   wire               capture_update;
   wire               rate0_finish;
   wire               fin_valid;
+  wire               finishing;
 
   assign seq_start = (state_reg == STATE_LOAD) && load_done;
   assign seq_stop  = aborting || ((state_reg == STATE_DECODE) && decode_end);
@@ -383,13 +389,15 @@ module tmg_scl (
       .head_kind         (head_kind),
       .head_level        (head_level),
       .head_start        (head_start),
+      .head_entry_stage  (head_entry_stage),
       .head_last         (head_last),
       .head_release_rate0(head_release_rate0),
       .leaf_finished     (fin_valid),
       .leaf_go           (leaf_go),
       .leaf_kind         (leaf_kind),
       .leaf_level        (leaf_level),
-      .leaf_start        (leaf_start),
+      .next_level        (next_level),
+      .next_start        (next_start),
       .last_issued       (last_issued),
       .rd_valid          (rd_valid),
       .rd_stage          (rd_stage),
@@ -420,15 +428,7 @@ module tmg_scl (
   wire [  PATHS*PATH_W-1:0] fin_origin;
   wire [    PATHS*FAST-1:0] fin_bits;
   wire [    PATHS*FAST-1:0] fin_info;
-  wire [  PATHS*PATH_W-1:0] identity;
   genvar path;
-
-  generate
-    for (path = 0; path < PATHS; path = path + 1) begin : g_identity
-      localparam [PATH_W-1:0] SELF = path;
-      assign identity[path*PATH_W+:PATH_W] = SELF;
-    end
-  endgenerate
 
   tmg_scl_llr #(
       .PATHS  (PATHS),
@@ -437,13 +437,14 @@ module tmg_scl (
       .LLR_W  (SCL_LLR_W),
       .CH_W   (CH_LLR_W),
       .NMAX   (NMAX_DEC),
-      .ROW_W  (ROW_W),
+      .STAGES (STAGES),
+      .ROW_W  (CH_ROW_W),
       .STAGE_W(LEVEL_W)
   ) u_llr (
       .clk        (clk),
       .log2n      (log2n_reg),
       .ch_wr_valid(ld_rsp_valid && (state_reg == STATE_LOAD)),
-      .ch_wr_row  (response_count_reg[ROW_W-1:0]),
+      .ch_wr_row  (response_count_reg[CH_ROW_W-1:0]),
       .ch_wr_data (ld_rsp_data),
       .ch_head    (channel_head),
       .rd_stage   (rd_stage),
@@ -471,11 +472,12 @@ module tmg_scl (
       .rd_stage  (rd_stage),
       .rd_chunk  (rd_chunk),
       .rd_beta   (lane_beta),
+      .fin_list  (finishing),
       .fin_valid (fin_valid || rate0_finish),
-      .fin_origin(rate0_finish ? identity : fin_origin),
-      .fin_bits  (rate0_finish ? {(PATHS * FAST) {1'b0}} : fin_bits),
-      .fin_level (leaf_level),
-      .fin_start (leaf_start)
+      .fin_origin(fin_origin),
+      .fin_bits  (fin_bits),
+      .next_level(next_level),
+      .next_start(next_start)
   );
 
   // ===========================================================================
@@ -623,6 +625,7 @@ module tmg_scl (
       .order_sum       (order_sum),
       .order_difference(order_difference),
       .entries_ready   (head_filled),
+      .finishing       (finishing),
       .fin_valid       (fin_valid),
       .fin_origin      (fin_origin),
       .fin_bits        (fin_bits),

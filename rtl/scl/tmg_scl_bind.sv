@@ -1,7 +1,12 @@
 // ---------------------------------------------------------------------------
 // tmg_scl_bind.sv : checker binding of the SCL engine
 // ---------------------------------------------------------------------------
-bind tmg_scl tmg_scl_chk u_scl_chk (
+bind tmg_scl tmg_scl_chk #(
+    .PATHS (PATHS),
+    .PATH_W(PATH_W),
+    .STAGES(STAGES),
+    .LANES (2 * PATHS)
+) u_scl_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .tbl_valid      (tbl_valid),
@@ -28,8 +33,9 @@ bind tmg_scl tmg_scl_chk u_scl_chk (
     .copy_origin    (fin_origin),
     .pointers       (u_llr.u_ptr.pointers),
     .rate0_finish   (rate0_finish),
+    .finishing      (finishing),
     .slot_valid     (slot_valid),
-    .sort_valid     (u_list.sorter_valid),
+    .sort_valid     (u_list.sorted && !start_reg),
     .sort_in_metric (u_list.candidate_metric_reg),
     .sort_in_mask   (u_list.candidate_mask_reg),
     .list_log2      (list_log2_reg),

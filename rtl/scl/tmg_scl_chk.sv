@@ -43,6 +43,7 @@ module tmg_scl_chk #(
     input logic [       PATHS*PATH_W-1:0] copy_origin,
     input logic [PATHS*STAGES*PATH_W-1:0] pointers,
     input logic                           rate0_finish,
+    input logic                           finishing,
     input logic [              PATHS-1:0] slot_valid,
     // sorter at its use
     input logic                           sort_valid,
@@ -182,11 +183,22 @@ module tmg_scl_chk #(
   assert property (@(posedge clk) !(copy_valid && (wr_valid || rate0_finish)))
   else $error("leaf finish in the cycle of a step write");
 
+  // The partial sums register the source of a finish one cycle ahead
+  finishes_spaced :
+  assert property (@(posedge clk) (copy_valid || rate0_finish) |=> !(copy_valid || rate0_finish))
+  else $error("two leaf finishes in consecutive cycles");
+  rate0_after_list :
+  assert property (@(posedge clk) rate0_finish |-> !$past(finishing))
+  else $error("Rate-0 finish in the cycle after the list was finishing");
+
   // ===========================================================================
   // Sorter outputs at their use
   // ===========================================================================
   // Survivors come in (metric, index) order, fill the list from slot 0, and
   // every valid candidate left out is not smaller than the last survivor.
+  // The bind leaves out a sort that ends in the start cycle of a job: the
+  // list engine of an aborted job runs on until that start, which discards
+  // its survivors, and the list size already belongs to the new job.
   function automatic logic [PM_W+3:0] key_out(input int slot);
     return {sort_out_metric[slot*PM_W+:PM_W], sort_out_index[slot*4+:4]};
   endfunction

@@ -43,44 +43,86 @@ module tmg_scl_final #(
   localparam [2:0] STATE_CHECK = 3'd3;
   localparam [2:0] STATE_WAIT = 3'd4;
   localparam [2:0] STATE_DONE = 3'd5;
+  localparam [2:0] STATE_PICK = 3'd6;
 
-  reg     [       2:0] state_reg;
-  reg     [PATH_W-1:0] best_reg;
-  reg     [  PM_W-1:0] metric_reg;
-  reg     [  PM_W-1:0] restored_metric_reg;
-  reg     [       1:0] rnti_index_reg;
-  reg     [  INFO-1:0] bits_reg;
-  reg     [ A_MAX-1:0] payload_reg;
-  reg     [      23:0] parity_reg;
-  reg                  found_reg;
-  reg                  internal_error_reg;
-  reg                  pending_reg;
-  wire                 check_ready;
-  wire                 check_valid;
-  wire                 check_pass;
-  wire                 check_accept;
+  reg  [       2:0] state_reg;
+  reg  [PATH_W-1:0] best_reg;
+  reg  [  PM_W-1:0] metric_reg;
+  reg  [  PM_W-1:0] restored_metric_reg;
+  reg  [       1:0] rnti_index_reg;
+  reg  [  INFO-1:0] bits_reg;
+  reg  [ A_MAX-1:0] payload_reg;
+  reg  [      23:0] parity_reg;
+  reg               found_reg;
+  reg               internal_error_reg;
+  reg               pending_reg;
+  wire              check_ready;
+  wire              check_valid;
+  wire              check_pass;
+  wire              check_accept;
 
   // ===========================================================================
   // Smallest metric, lowest slot on a tie
   // ===========================================================================
-  reg     [PATH_W-1:0] best;
-  reg     [  PM_W-1:0] best_metric;
-  reg                  best_valid;
-  reg     [ RNTIS-1:0] best_alive;
-  reg     [       1:0] lowest;
-  integer              slot;
+  // A tree of pairwise choices, in which the upper slot wins only when it is
+  // valid and the lower one is not, or when both are valid and the upper
+  // metric is strictly smaller. A node is {valid, metric, slot}. The first
+  // level is registered at go and the rest is chosen in the pick cycle.
+  localparam integer NODE_W = 1 + PM_W + PATH_W;
+  localparam integer LEAVES = 1 << PATH_W;
+  localparam integer PAIRS = LEAVES / 2;
 
-  always @(*) begin
-    best        = {PATH_W{1'b0}};
-    best_metric = {PM_W{1'b1}};
-    best_valid  = 1'b0;
-    for (slot = 0; slot < PATHS; slot = slot + 1) begin
-      if (slot_valid[slot] && (!best_valid || (slot_metric[slot*PM_W+:PM_W] < best_metric))) begin
-        best        = slot[PATH_W-1:0];
-        best_metric = slot_metric[slot*PM_W+:PM_W];
-        best_valid  = 1'b1;
+  wire    [(2*LEAVES-1)*NODE_W-1:0] node;
+  wire    [       PAIRS*NODE_W-1:0] pair;
+  reg     [       PAIRS*NODE_W-1:0] pair_reg;
+  wire    [             PATH_W-1:0] best;
+  wire    [               PM_W-1:0] best_metric;
+  wire                              best_valid;
+  reg     [              RNTIS-1:0] best_alive;
+  reg     [                    1:0] lowest;
+  integer                           slot;
+  genvar leaf;
+
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf
+      localparam [PATH_W-1:0] SLOT = leaf;
+      if (leaf < PATHS) begin : g_slot
+        assign node[(LEAVES-1+leaf)*NODE_W+:NODE_W] = {
+          slot_valid[leaf], slot_metric[leaf*PM_W+:PM_W], SLOT
+        };
+      end else begin : g_empty
+        assign node[(LEAVES-1+leaf)*NODE_W+:NODE_W] = {1'b0, {PM_W{1'b1}}, SLOT};
       end
     end
+    for (leaf = 0; leaf < LEAVES - 1; leaf = leaf + 1) begin : g_pick
+      wire [NODE_W-1:0] lower;
+      wire [NODE_W-1:0] upper;
+      wire              upper_wins;
+
+      assign lower = node[(2*leaf+1)*NODE_W+:NODE_W];
+      assign upper = node[(2*leaf+2)*NODE_W+:NODE_W];
+      assign upper_wins = upper[NODE_W-1] &&
+          (!lower[NODE_W-1] || (upper[PATH_W+:PM_W] < lower[PATH_W+:PM_W]));
+      if (leaf >= PAIRS - 1) begin : g_first
+        assign pair[(leaf-PAIRS+1)*NODE_W+:NODE_W] = upper_wins ? upper : lower;
+        assign node[leaf*NODE_W+:NODE_W] = pair_reg[(leaf-PAIRS+1)*NODE_W+:NODE_W];
+      end else begin : g_upper
+        assign node[leaf*NODE_W+:NODE_W] = upper_wins ? upper : lower;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (go) begin
+      pair_reg <= pair;
+    end
+  end
+
+  assign best_valid  = node[NODE_W-1];
+  assign best_metric = best_valid ? node[PATH_W+:PM_W] : {PM_W{1'b1}};
+  assign best        = best_valid ? node[0+:PATH_W] : {PATH_W{1'b0}};
+
+  always @(*) begin
     best_alive = slot_alive[best*RNTIS+:RNTIS];
     lowest     = 2'd0;
     for (slot = RNTIS - 1; slot >= 0; slot = slot - 1) begin
@@ -100,9 +142,10 @@ module tmg_scl_final #(
       case (state_reg)
         STATE_IDLE: begin
           if (go) begin
-            state_reg <= best_valid ? STATE_READ : STATE_DONE;
+            state_reg <= STATE_PICK;
           end
         end
+        STATE_PICK:    state_reg <= best_valid ? STATE_READ : STATE_DONE;
         STATE_READ:    state_reg <= STATE_PERMUTE;
         STATE_PERMUTE: state_reg <= STATE_CHECK;
         STATE_CHECK: begin
@@ -121,7 +164,7 @@ module tmg_scl_final #(
   end
 
   always @(posedge clk) begin
-    if (go) begin
+    if (state_reg == STATE_PICK) begin
       best_reg       <= best;
       metric_reg     <= best_metric;
       rnti_index_reg <= scrambled ? lowest : 2'd0;

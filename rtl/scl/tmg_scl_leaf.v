@@ -69,9 +69,16 @@ module tmg_scl_leaf #(
     end
   end
 
-  assign hard   = negative_reg[FAST-1:0];
+  // The parity of the hard decisions is registered a cycle after the
+  // capture. The list reads it only in a split step, which comes later.
+  reg parity_reg;
 
-  assign parity = ^hard;
+  always @(posedge clk) begin
+    parity_reg <= ^negative_reg[FAST-1:0];
+  end
+
+  assign hard   = negative_reg[FAST-1:0];
+  assign parity = parity_reg;
 
   // ===========================================================================
   // Costs: sum of |a| over a < 0 and of a over a > 0
@@ -80,24 +87,34 @@ module tmg_scl_leaf #(
   reg     [GROUPS*GROUP_W-1:0] one_group_reg;
   reg     [GROUPS*GROUP_W-1:0] zero_group;
   reg     [GROUPS*GROUP_W-1:0] one_group;
-  reg     [         LLR_W-1:0] lane_llr;
-  reg     [         LLR_W-1:0] negated;
+  wire    [   PES*GROUP_W-1:0] zero_term;
+  wire    [   PES*GROUP_W-1:0] one_term;
   integer                      index;
+
+  // Each lane's term is selected first, so that a group is a plain sum of
+  // eight terms and can be built as an adder tree
+  generate
+    for (lane = 0; lane < PES; lane = lane + 1) begin : g_term
+      wire [LLR_W-1:0] llr;
+      wire [LLR_W-1:0] negated;
+
+      assign llr = llr_reg[lane*LLR_W+:LLR_W];
+      assign negated = -llr;
+      assign zero_term[lane*GROUP_W+:GROUP_W] = negative_reg[lane] ?
+          {{(GROUP_W - LLR_W) {1'b0}}, negated} : {GROUP_W{1'b0}};
+      assign one_term[lane*GROUP_W+:GROUP_W] = positive_reg[lane] ?
+          {{(GROUP_W - LLR_W) {1'b0}}, llr} : {GROUP_W{1'b0}};
+    end
+  endgenerate
 
   always @(*) begin
     zero_group = {(GROUPS * GROUP_W) {1'b0}};
     one_group  = {(GROUPS * GROUP_W) {1'b0}};
     for (index = 0; index < PES; index = index + 1) begin
-      lane_llr = llr_reg[index*LLR_W+:LLR_W];
-      negated  = -lane_llr;
-      if (negative_reg[index]) begin
-        zero_group[(index>>3)*GROUP_W+:GROUP_W] = zero_group[(index>>3)*GROUP_W+:GROUP_W] +
-            {{(GROUP_W - LLR_W) {1'b0}}, negated};
-      end
-      if (positive_reg[index]) begin
-        one_group[(index>>3)*GROUP_W+:GROUP_W] = one_group[(index>>3)*GROUP_W+:GROUP_W] +
-            {{(GROUP_W - LLR_W) {1'b0}}, lane_llr};
-      end
+      zero_group[(index>>3)*GROUP_W+:GROUP_W] = zero_group[(index>>3)*GROUP_W+:GROUP_W] +
+          zero_term[index*GROUP_W+:GROUP_W];
+      one_group[(index>>3)*GROUP_W+:GROUP_W] = one_group[(index>>3)*GROUP_W+:GROUP_W] +
+          one_term[index*GROUP_W+:GROUP_W];
     end
   end
 
@@ -196,14 +213,21 @@ module tmg_scl_leaf #(
   wire       winner_found;
   wire [4:0] winner_position;
   wire [6:0] winner_magnitude;
-  wire [6:0] first_magnitude;
+  wire       first_entry;
+  wire [7:0] sum_with_first;
+  wire [6:0] difference_to_first;
 
   // The order never asks for more entries than the leaf has positions, so a
   // removed key wins only if that rule is broken; it is then not recorded.
-  assign winner_found     = !level5[12];
-  assign winner_position  = level5[4:0];
-  assign winner_magnitude = level5[11:5];
-  assign first_magnitude  = (order_index == 3'd0) ? winner_magnitude : magnitude_reg[6:0];
+  assign winner_found        = !level5[12];
+  assign winner_position     = level5[4:0];
+  assign winner_magnitude    = level5[11:5];
+  // Entry 0 is its own first entry, so its sum is twice its magnitude and its
+  // difference is zero. The adds take the stored first magnitude alone, and
+  // the choice follows them.
+  assign first_entry         = (order_index == 3'd0);
+  assign sum_with_first      = {1'b0, winner_magnitude} + {1'b0, magnitude_reg[6:0]};
+  assign difference_to_first = winner_magnitude - magnitude_reg[6:0];
 
   always @(posedge clk) begin
     if (order_init) begin
@@ -223,8 +247,8 @@ module tmg_scl_leaf #(
     if (order_pick && winner_found) begin
       position_reg[order_index*5+:5]   <= winner_position;
       magnitude_reg[order_index*7+:7]  <= winner_magnitude;
-      sum_reg[order_index*8+:8]        <= {1'b0, winner_magnitude} + {1'b0, first_magnitude};
-      difference_reg[order_index*7+:7] <= winner_magnitude - first_magnitude;
+      sum_reg[order_index*8+:8]        <= first_entry ? {winner_magnitude, 1'b0} : sum_with_first;
+      difference_reg[order_index*7+:7] <= first_entry ? 7'd0 : difference_to_first;
     end
   end
 

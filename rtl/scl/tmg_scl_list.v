@@ -34,6 +34,7 @@ module tmg_scl_list #(
     input  wire [PATHS*PATHS*7-1:0] order_difference,
     // leaf finish towards partial sums, pointers, bits and CRC
     input  wire                     entries_ready,
+    output wire                     finishing,
     output wire                     fin_valid,
     output wire [ PATHS*PATH_W-1:0] fin_origin,
     output wire [   PATHS*FAST-1:0] fin_bits,
@@ -58,6 +59,8 @@ module tmg_scl_list #(
   localparam [1:0] KIND_SPC = 2'd3;
   localparam integer LANES = 2 * PATHS;
   localparam [PM_W-1:0] METRIC_MAX = {PM_W{1'b1}};
+  localparam [PATH_W-1:0] FIRST_ENTRY = {PATH_W{1'b0}};
+  localparam integer SORT_LIST_W = $clog2($clog2(PATHS) + 1);
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_RUN = 3'd1;
@@ -69,24 +72,24 @@ module tmg_scl_list #(
   // ===========================================================================
   // Leaf control
   // ===========================================================================
-  reg  [2:0] state_reg;
-  reg  [1:0] kind_reg;
-  reg  [2:0] level_reg;
-  reg  [3:0] splits_reg;
-  reg  [3:0] step_reg;
-  reg        updated_reg;
-  reg        cost_ready_reg;
-  reg        rate0_pending_reg;
-  reg  [3:0] splits;
-  wire [5:0] size;
-  wire [4:0] list_size;
-  wire       first_step;
-  wire [2:0] entry_index;
-  wire       can_update;
-  wire       can_split;
-  wire       do_update;
-  wire       do_split;
-  wire       sorted;
+  reg  [       2:0] state_reg;
+  reg  [       1:0] kind_reg;
+  reg  [       2:0] level_reg;
+  reg  [       3:0] splits_reg;
+  reg  [       3:0] step_reg;
+  reg               updated_reg;
+  reg               cost_ready_reg;
+  reg               rate0_pending_reg;
+  reg  [       3:0] splits;
+  wire [       5:0] size;
+  wire [       4:0] list_size;
+  wire              first_step;
+  wire [PATH_W-1:0] entry_index;
+  wire              can_update;
+  wire              can_split;
+  wire              do_update;
+  wire              do_split;
+  wire              sorted;
 
   assign size      = 6'd1 << level_reg;
   assign list_size = 5'd1 << list_log2;
@@ -106,7 +109,7 @@ module tmg_scl_list #(
   end
 
   // Order entry of split step m: i_m for Rate-1, i_(m+1) for SPC
-  assign entry_index = (kind_reg == KIND_SPC) ? step_reg[2:0] : step_reg[2:0] - 3'd1;
+  assign entry_index = (kind_reg == KIND_SPC) ? step_reg[PATH_W-1:0] : step_reg[PATH_W-1:0] - 1'b1;
   assign first_step = (step_reg == 4'd1);
   assign can_update = (kind_reg == KIND_SPC) && !updated_reg && (order_count >= 4'd1);
   assign can_split  = !rate0_pending_reg && (step_reg <= splits_reg) &&
@@ -185,6 +188,7 @@ module tmg_scl_list #(
   end
 
   assign idle      = (state_reg == STATE_IDLE) && !rate0_pending_reg;
+  assign finishing = (state_reg == STATE_BITS) || (state_reg == STATE_FINISH);
   assign fin_valid = (state_reg == STATE_FINISH) && entries_ready;
   assign leaf_done = (state_reg == STATE_CHECK) && kill_valid;
 
@@ -293,7 +297,7 @@ module tmg_scl_list #(
       .OUTPUTS (PATHS),
       .METRIC_W(PM_W),
       .INDEX_W (4),
-      .LIST_W  (LIST_W),
+      .LIST_W  (SORT_LIST_W),
       .LATENCY (2)
   ) u_sorter (
       .clk         (clk),
@@ -301,7 +305,7 @@ module tmg_scl_list #(
       .in_valid    (candidate_valid_reg),
       .in_metric   (candidate_metric_reg),
       .in_mask     (candidate_mask_reg),
-      .in_list_log2(list_log2),
+      .in_list_log2(list_log2[SORT_LIST_W-1:0]),
       .out_valid   (sorter_valid),
       .out_index   (sorter_index),
       .out_metric  (sorter_metric),
@@ -321,14 +325,14 @@ module tmg_scl_list #(
   wire [       PATHS-1:0] survivor_agree;
   wire [       PATHS-1:0] survivor_choice;
   wire [  PATHS*PM_W-1:0] survivor_alternative;
-  wire [             2:0] next_index;
+  wire [      PATH_W-1:0] next_index;
 
-  // Entries past the eighth are never used, so the index wraps
-  assign next_index = entry_index + 3'd1;
+  // Entries past the list size are never used, so the index wraps
+  assign next_index = entry_index + 1'b1;
 
   generate
     for (path = 0; path < PATHS; path = path + 1) begin : g_survivor
-      wire [       3:0] index;
+      wire [  PATH_W:0] index;
       wire [PATH_W-1:0] parent;
       wire              alternative;
       wire [PATH_W-1:0] origin;
@@ -340,12 +344,12 @@ module tmg_scl_list #(
       wire [       7:0] sum;
       wire [       6:0] difference;
 
-      assign index = sorter_index[path*4+:4];
+      assign index = sorter_index[path*4+:PATH_W+1];
       assign parent = index[PATH_W:1];
       assign alternative = index[0];
       assign origin = origin_reg[parent*PATH_W+:PATH_W];
       assign position = position_of[{origin, entry_index}];
-      assign first_position = position_of[{origin, 3'd0}];
+      assign first_position = position_of[{origin, FIRST_ENTRY}];
       assign flip           = !alternative ? {FAST{1'b0}} :
           (kind_reg == KIND_SPC) ? ((32'd1 << position) ^ (32'd1 << first_position)) :
           (32'd1 << position);
@@ -379,8 +383,8 @@ module tmg_scl_list #(
 
       localparam [PATH_W-1:0] SELF = path;
 
-      assign magnitude = magnitude_of[{SELF, 3'd0}];
-      assign position = position_of[{SELF, 3'd0}];
+      assign magnitude = magnitude_of[{SELF, FIRST_ENTRY}];
+      assign position = position_of[{SELF, FIRST_ENTRY}];
       assign total     = {1'b0, metric_reg[path*PM_W+:PM_W]} + (parity[path] ? {4'd0, magnitude} :
           {(PM_W + 1) {1'b0}});
       assign parity_metric[path*PM_W+:PM_W] = total[PM_W] ? METRIC_MAX : total[PM_W-1:0];
@@ -473,7 +477,12 @@ module tmg_scl_list #(
   // Leaf bits (finish cycle 1)
   // ===========================================================================
   // Codeword bits of the leaf, their polar transform, and the information
-  // bits in decoding order at the low end.
+  // bits in decoding order at the low end. The codeword is registered in
+  // every cycle without an enable, whose state decode would share its fan-out
+  // with the metric update. The run cycle that leads to the bits state
+  // already sees the final origins, flips and choices, so the transform
+  // starts from a register and no cycle is added.
+  reg  [PATHS*FAST-1:0] codeword_reg;
   reg  [PATHS*FAST-1:0] bits_reg;
   reg  [PATHS*FAST-1:0] info_reg;
   wire [      FAST-1:0] size_mask;
@@ -491,10 +500,14 @@ module tmg_scl_list #(
       assign codeword = (kind_reg == KIND_REP) ? (choice_reg[path] ? size_mask : {FAST{1'b0}}) :
           ((hard[origin*FAST+:FAST] ^ flips_reg[path*FAST+:FAST]) & size_mask);
 
+      always @(posedge clk) begin
+        codeword_reg[path*FAST+:FAST] <= codeword;
+      end
+
       tmg_scl_transform #(
           .WIDTH(FAST)
       ) u_transform (
-          .bits  (codeword),
+          .bits  (codeword_reg[path*FAST+:FAST]),
           .result(transformed)
       );
 
@@ -503,7 +516,7 @@ module tmg_scl_list #(
 
       always @(posedge clk) begin
         if (state_reg == STATE_BITS) begin
-          bits_reg[path*FAST+:FAST] <= codeword;
+          bits_reg[path*FAST+:FAST] <= codeword_reg[path*FAST+:FAST];
           info_reg[path*FAST+:FAST] <= info;
         end
       end

@@ -10,41 +10,41 @@ module tmg_scl_llr #(
     parameter integer LLR_W   = 8,
     parameter integer CH_W    = 6,
     parameter integer NMAX    = 512,
+    parameter integer STAGES  = 8,
     parameter integer ROW_W   = 5,
     parameter integer STAGE_W = 4
 ) (
-    input  wire                       clk,
-    input  wire [        STAGE_W-1:0] log2n,
+    input  wire                           clk,
+    input  wire [            STAGE_W-1:0] log2n,
     // channel rows from the store
-    input  wire                       ch_wr_valid,
-    input  wire [          ROW_W-1:0] ch_wr_row,
-    input  wire [        16*CH_W-1:0] ch_wr_data,
-    output wire [       32*LLR_W-1:0] ch_head,
+    input  wire                           ch_wr_valid,
+    input  wire [              ROW_W-1:0] ch_wr_row,
+    input  wire [            16*CH_W-1:0] ch_wr_data,
+    output wire [           32*LLR_W-1:0] ch_head,
     // step read, stage 1 to log2n
-    input  wire [        STAGE_W-1:0] rd_stage,
-    input  wire [                1:0] rd_chunk,
-    output wire [PATHS*PES*LLR_W-1:0] rd_first,
-    output wire [PATHS*PES*LLR_W-1:0] rd_second,
-    // step write, stage 1 to 8
-    input  wire                       wr_valid,
-    input  wire [        STAGE_W-1:0] wr_stage,
-    input  wire [                1:0] wr_chunk,
-    input  wire [PATHS*PES*LLR_W-1:0] wr_data,
+    input  wire [            STAGE_W-1:0] rd_stage,
+    input  wire [                    1:0] rd_chunk,
+    output wire [    PATHS*PES*LLR_W-1:0] rd_first,
+    output wire [    PATHS*PES*LLR_W-1:0] rd_second,
+    // step write, stage 1 to log2 NMAX - 1
+    input  wire                           wr_valid,
+    input  wire [            STAGE_W-1:0] wr_stage,
+    input  wire [                    1:0] wr_chunk,
+    input  wire [    PATHS*PES*LLR_W-1:0] wr_data,
     // pointer copy after a leaf
-    input  wire                       copy_valid,
-    input  wire [   PATHS*PATH_W-1:0] copy_origin,
-    output wire [ PATHS*8*PATH_W-1:0] pointers
+    input  wire                           copy_valid,
+    input  wire [       PATHS*PATH_W-1:0] copy_origin,
+    output wire [PATHS*STAGES*PATH_W-1:0] pointers
 );
 
-  localparam integer BLOCK_LLRS = NMAX - 2;
-  localparam integer MEM_W = BLOCK_LLRS * LLR_W;
+  localparam integer LOG2_NMAX = $clog2(NMAX);
   localparam integer WINDOW_W = PES * LLR_W;
-  localparam integer STAGES = 8;
+  localparam integer ROWS = NMAX / 16;
 
   // ===========================================================================
   // Channel array
   // ===========================================================================
-  reg [16*CH_W-1:0] channel_mem[0:NMAX/16-1];
+  reg [16*CH_W-1:0] channel_mem[0:ROWS-1];
   wire [NMAX*CH_W-1:0] channel_flat;
   wire [NMAX*LLR_W-1:0] channel_wide;
   genvar row;
@@ -57,7 +57,7 @@ module tmg_scl_llr #(
   end
 
   generate
-    for (row = 0; row < NMAX / 16; row = row + 1) begin : g_channel_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_channel_row
       assign channel_flat[row*16*CH_W+:16*CH_W] = channel_mem[row];
     end
     for (position = 0; position < NMAX; position = position + 1) begin : g_channel_wide
@@ -69,30 +69,67 @@ module tmg_scl_llr #(
 
   assign ch_head = channel_wide[0+:32*LLR_W];
 
-  // Root windows: pairs (64c + i, N/2 + 64c + i)
-  reg [WINDOW_W-1:0] root_first;
-  reg [WINDOW_W-1:0] root_second;
+  // Root windows: pairs (64c + i, N/2 + 64c + i), for every N up to NMAX
+  localparam integer ROOT_CHUNKS = (NMAX / 2 > PES) ? NMAX / 2 / PES : 1;
+  wire    [(LOG2_NMAX+1)*WINDOW_W-1:0] root_window;
+  reg     [              WINDOW_W-1:0] root_first;
+  reg     [              WINDOW_W-1:0] root_second;
+  integer                              root_chunk;
+  integer                              root_size;
+  genvar size;
+
+  generate
+    for (size = 0; size <= LOG2_NMAX; size = size + 1) begin : g_root
+      if ((size >= 5) && (size <= 7)) begin : g_narrow
+        assign root_window[size*WINDOW_W+:WINDOW_W] = channel_wide[(1<<(size-1))*LLR_W+:WINDOW_W];
+      end else if (size > 7) begin : g_wide
+        localparam integer HALF = 1 << (size - 1);
+        reg     [WINDOW_W-1:0] window;
+        integer                chunk;
+
+        always @(*) begin
+          window = channel_wide[HALF*LLR_W+:WINDOW_W];
+          for (chunk = 1; chunk < HALF / PES; chunk = chunk + 1) begin
+            if (rd_chunk == chunk[1:0]) begin
+              window = channel_wide[(HALF+chunk*PES)*LLR_W+:WINDOW_W];
+            end
+          end
+        end
+
+        assign root_window[size*WINDOW_W+:WINDOW_W] = window;
+      end else begin : g_none
+        assign root_window[size*WINDOW_W+:WINDOW_W] = {WINDOW_W{1'b0}};
+      end
+    end
+  endgenerate
 
   always @(*) begin
-    root_first = channel_wide[rd_chunk*WINDOW_W+:WINDOW_W];
-    case (log2n)
-      4'd5:    root_second = channel_wide[16*LLR_W+:WINDOW_W];
-      4'd6:    root_second = channel_wide[32*LLR_W+:WINDOW_W];
-      4'd7:    root_second = channel_wide[64*LLR_W+:WINDOW_W];
-      4'd8:    root_second = channel_wide[(128+rd_chunk*64)*LLR_W+:WINDOW_W];
-      default: root_second = channel_wide[(256+rd_chunk*64)*LLR_W+:WINDOW_W];
-    endcase
+    root_first = channel_wide[0+:WINDOW_W];
+    for (root_chunk = 1; root_chunk < ROOT_CHUNKS; root_chunk = root_chunk + 1) begin
+      if (rd_chunk == root_chunk[1:0]) begin
+        root_first = channel_wide[root_chunk*WINDOW_W+:WINDOW_W];
+      end
+    end
+    root_second = root_window[LOG2_NMAX*WINDOW_W+:WINDOW_W];
+    for (root_size = 5; root_size < LOG2_NMAX; root_size = root_size + 1) begin
+      if (log2n == root_size[STAGE_W-1:0]) begin
+        root_second = root_window[root_size*WINDOW_W+:WINDOW_W];
+      end
+    end
   end
 
   // ===========================================================================
   // Path blocks
   // ===========================================================================
-  // Block of stage s holds 2^s LLRs at LLR offset 2^s - 2 of the path memory.
+  // Block of stage s holds 2^s LLRs. A step writes one window of a stage up
+  // to the window size, or one window-sized chunk of a larger stage, and
+  // reads pairs (i, i + 2^(s-1)) of the block.
   wire [PATHS*WINDOW_W-1:0] bank_first;
   wire [PATHS*WINDOW_W-1:0] bank_second;
   wire [  PATHS*PATH_W-1:0] owner;
   wire                      root;
   genvar path;
+  genvar stage;
 
   assign root = (rd_stage == log2n);
 
@@ -114,99 +151,64 @@ module tmg_scl_llr #(
 
   generate
     for (path = 0; path < PATHS; path = path + 1) begin : g_path
-      reg  [   MEM_W-1:0] mem_reg;
-      reg  [WINDOW_W-1:0] first;
-      reg  [WINDOW_W-1:0] second;
-      wire [WINDOW_W-1:0] data;
+      wire    [       WINDOW_W-1:0] data;
+      wire    [STAGES*WINDOW_W-1:0] stage_first;
+      wire    [STAGES*WINDOW_W-1:0] stage_second;
+      reg     [       WINDOW_W-1:0] first;
+      reg     [       WINDOW_W-1:0] second;
+      integer                       pick;
 
       assign data = wr_data[path*WINDOW_W+:WINDOW_W];
 
-      // Step write: one window of a stage below 8, or a quarter of stage 8
-      always @(posedge clk) begin
-        if (wr_valid) begin
-          case ({
-            wr_stage, wr_chunk
-          })
-            {4'd1, 2'd0} : mem_reg[0*LLR_W+:2*LLR_W] <= data[0+:2*LLR_W];
-            {4'd2, 2'd0} : mem_reg[2*LLR_W+:4*LLR_W] <= data[0+:4*LLR_W];
-            {4'd3, 2'd0} : mem_reg[6*LLR_W+:8*LLR_W] <= data[0+:8*LLR_W];
-            {4'd4, 2'd0} : mem_reg[14*LLR_W+:16*LLR_W] <= data[0+:16*LLR_W];
-            {4'd5, 2'd0} : mem_reg[30*LLR_W+:32*LLR_W] <= data[0+:32*LLR_W];
-            {4'd6, 2'd0} : mem_reg[62*LLR_W+:64*LLR_W] <= data;
-            {4'd7, 2'd0} : mem_reg[126*LLR_W+:64*LLR_W] <= data;
-            {4'd7, 2'd1} : mem_reg[190*LLR_W+:64*LLR_W] <= data;
-            {4'd8, 2'd0} : mem_reg[254*LLR_W+:64*LLR_W] <= data;
-            {4'd8, 2'd1} : mem_reg[318*LLR_W+:64*LLR_W] <= data;
-            {4'd8, 2'd2} : mem_reg[382*LLR_W+:64*LLR_W] <= data;
-            {4'd8, 2'd3} : mem_reg[446*LLR_W+:64*LLR_W] <= data;
-            default: ;
-          endcase
+      for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
+        localparam [STAGE_W-1:0] STAGE = stage;
+        localparam integer SIZE = 1 << stage;
+        localparam integer HALF = SIZE / 2;
+        localparam integer WRITE_LLRS = (SIZE < PES) ? SIZE : PES;
+        localparam integer WRITES = SIZE / WRITE_LLRS;
+        localparam integer READ_LLRS = (HALF < PES) ? HALF : PES;
+        localparam integer READS = HALF / READ_LLRS;
+        reg     [SIZE*LLR_W-1:0] block_reg;
+        reg     [  WINDOW_W-1:0] read_first;
+        reg     [  WINDOW_W-1:0] read_second;
+        integer                  write_chunk;
+        integer                  read_chunk;
+
+        always @(posedge clk) begin
+          for (write_chunk = 0; write_chunk < WRITES; write_chunk = write_chunk + 1) begin
+            if (wr_valid && (wr_stage == STAGE) && (wr_chunk == write_chunk[1:0])) begin
+              block_reg[write_chunk*WRITE_LLRS*LLR_W+:WRITE_LLRS*LLR_W] <=
+                  data[0+:WRITE_LLRS*LLR_W];
+            end
+          end
         end
+
+        always @(*) begin
+          read_first  = {WINDOW_W{1'b0}};
+          read_second = {WINDOW_W{1'b0}};
+          for (read_chunk = 0; read_chunk < READS; read_chunk = read_chunk + 1) begin
+            if (rd_chunk == read_chunk[1:0]) begin
+              read_first[0+:READ_LLRS*LLR_W] =
+                  block_reg[read_chunk*READ_LLRS*LLR_W+:READ_LLRS*LLR_W];
+              read_second[0+:READ_LLRS*LLR_W] =
+                  block_reg[(HALF+read_chunk*READ_LLRS)*LLR_W+:READ_LLRS*LLR_W];
+            end
+          end
+        end
+
+        assign stage_first[(stage-1)*WINDOW_W+:WINDOW_W]  = read_first;
+        assign stage_second[(stage-1)*WINDOW_W+:WINDOW_W] = read_second;
       end
 
-      // Step read: pairs (i, i + 2^(s-1)) of the block
       always @(*) begin
         first  = {WINDOW_W{1'b0}};
         second = {WINDOW_W{1'b0}};
-        case ({
-          rd_stage, rd_chunk
-        })
-          {
-            4'd1, 2'd0
-          } : begin
-            first[0+:LLR_W]  = mem_reg[0*LLR_W+:LLR_W];
-            second[0+:LLR_W] = mem_reg[1*LLR_W+:LLR_W];
+        for (pick = 1; pick <= STAGES; pick = pick + 1) begin
+          if (rd_stage == pick[STAGE_W-1:0]) begin
+            first  = stage_first[(pick-1)*WINDOW_W+:WINDOW_W];
+            second = stage_second[(pick-1)*WINDOW_W+:WINDOW_W];
           end
-          {
-            4'd2, 2'd0
-          } : begin
-            first[0+:2*LLR_W]  = mem_reg[2*LLR_W+:2*LLR_W];
-            second[0+:2*LLR_W] = mem_reg[4*LLR_W+:2*LLR_W];
-          end
-          {
-            4'd3, 2'd0
-          } : begin
-            first[0+:4*LLR_W]  = mem_reg[6*LLR_W+:4*LLR_W];
-            second[0+:4*LLR_W] = mem_reg[10*LLR_W+:4*LLR_W];
-          end
-          {
-            4'd4, 2'd0
-          } : begin
-            first[0+:8*LLR_W]  = mem_reg[14*LLR_W+:8*LLR_W];
-            second[0+:8*LLR_W] = mem_reg[22*LLR_W+:8*LLR_W];
-          end
-          {
-            4'd5, 2'd0
-          } : begin
-            first[0+:16*LLR_W]  = mem_reg[30*LLR_W+:16*LLR_W];
-            second[0+:16*LLR_W] = mem_reg[46*LLR_W+:16*LLR_W];
-          end
-          {
-            4'd6, 2'd0
-          } : begin
-            first[0+:32*LLR_W]  = mem_reg[62*LLR_W+:32*LLR_W];
-            second[0+:32*LLR_W] = mem_reg[94*LLR_W+:32*LLR_W];
-          end
-          {
-            4'd7, 2'd0
-          } : begin
-            first  = mem_reg[126*LLR_W+:64*LLR_W];
-            second = mem_reg[190*LLR_W+:64*LLR_W];
-          end
-          {
-            4'd8, 2'd0
-          } : begin
-            first  = mem_reg[254*LLR_W+:64*LLR_W];
-            second = mem_reg[382*LLR_W+:64*LLR_W];
-          end
-          {
-            4'd8, 2'd1
-          } : begin
-            first  = mem_reg[318*LLR_W+:64*LLR_W];
-            second = mem_reg[446*LLR_W+:64*LLR_W];
-          end
-          default: ;
-        endcase
+        end
       end
 
       assign bank_first[path*WINDOW_W+:WINDOW_W]  = first;

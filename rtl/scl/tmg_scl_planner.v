@@ -28,6 +28,7 @@ module tmg_scl_planner #(
   localparam [1:0] KIND_REP = 2'd2;
   localparam [1:0] KIND_SPC = 2'd3;
   localparam integer BLOCKS = NMAX / 32;
+  localparam integer LOG2_NMAX = $clog2(NMAX);
   localparam integer ENTRY_W = 2 + LEVEL_W + 9 + 8 + 6 + 1;
   localparam integer POINTER_W = $clog2(DEPTH);
 
@@ -65,7 +66,7 @@ module tmg_scl_planner #(
   genvar block;
   integer bit_index;
 
-  assign window    = frozen[position_reg[8:5]*32+:32];
+  assign window    = frozen[position_reg[LOG2_NMAX-1:5]*32+:32];
   assign shifted   = window >> position_reg[4:0];
   assign fast_node = (level_reg <= 4'd5);
   assign size_mask = fast_node ? ~(32'hFFFF_FFFF << (6'd1 << level_reg[2:0])) : 32'hFFFF_FFFF;
@@ -111,31 +112,14 @@ module tmg_scl_planner #(
     end
   end
 
-  // Leaf base candidates
-  // Every possible next base is formed from registers alone, so the leaf
-  // decision only selects one and no add follows the frozen-set compare.
-  wire [5:0] node_size;
-  wire [9:0] base_plus_size;
-  wire [9:0] base_plus_one;
-  wire [9:0] base_plus_parity;
-  reg  [9:0] base_next;
+  // Leaf base
+  // A leaf's base is the count of information bits of the leaves before it.
+  // The count of the leaf pushed last is added one cycle later, so no add
+  // follows the frozen-set compare, and the queue entry takes the sum.
+  reg  [5:0] pending_reg;
+  wire [9:0] base_now;
 
-  assign node_size        = 6'd1 << level_reg[2:0];
-  assign base_plus_size   = base_reg + {4'd0, node_size};
-  assign base_plus_one    = base_reg + 10'd1;
-  assign base_plus_parity = base_reg + {4'd0, node_size - 6'd1};
-
-  always @(*) begin
-    if (rate0) begin
-      base_next = base_reg;
-    end else if (rate1) begin
-      base_next = base_plus_size;
-    end else if (repetition) begin
-      base_next = base_plus_one;
-    end else begin
-      base_next = base_plus_parity;
-    end
-  end
+  assign base_now = base_reg + {4'd0, pending_reg};
 
   // After a leaf the walk goes on at the right child that starts there
   assign next_position = position_reg + (10'd1 << level_reg);
@@ -163,13 +147,11 @@ module tmg_scl_planner #(
     if (start) begin
       position_reg <= 10'd0;
       level_reg    <= log2n;
-      base_reg     <= 10'd0;
     end else if (walking_reg && !leaf) begin
       level_reg <= level_reg - 1'b1;
     end else if (walking_reg && fifo_ready) begin
       position_reg <= next_position;
       level_reg    <= next_level;
-      base_reg     <= base_next;
     end
   end
 
@@ -189,7 +171,7 @@ module tmg_scl_planner #(
   assign push = walking_reg && leaf && fifo_ready;
   assign pop = leaf_valid && leaf_ready;
   assign entry_in = {
-    kind, level_reg, position_reg[8:0], base_reg[7:0], count, (next_position == code_length)
+    kind, level_reg, position_reg[8:0], base_now[7:0], count, (next_position == code_length)
   };
 
   always @(posedge clk) begin
@@ -211,6 +193,16 @@ module tmg_scl_planner #(
   always @(posedge clk) begin
     if (push) begin
       entry_mem[write_pointer_reg] <= entry_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      base_reg    <= 10'd0;
+      pending_reg <= 6'd0;
+    end else begin
+      base_reg    <= base_now;
+      pending_reg <= push ? count : 6'd0;
     end
   end
 

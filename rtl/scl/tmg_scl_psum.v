@@ -15,76 +15,153 @@ module tmg_scl_psum #(
     input  wire [     STAGE_W-1:0] rd_stage,
     input  wire [             1:0] rd_chunk,
     output wire [   PATHS*PES-1:0] rd_beta,
+    input  wire                    fin_list,
     input  wire                    fin_valid,
     input  wire [PATHS*PATH_W-1:0] fin_origin,
     input  wire [  PATHS*FAST-1:0] fin_bits,
-    input  wire [     STAGE_W-1:0] fin_level,
-    input  wire [             8:0] fin_start
+    input  wire [     STAGE_W-1:0] next_level,
+    input  wire [             8:0] next_start
 );
 
-  // Stage s (1 to 9) keeps the 2^(s-1) codeword bits of the left child of the
-  // current node of stage s, at bit offset 2^(s-1) - 1.
-  localparam integer LEVELS = 9;
+  // Stage s (1 to log2 NMAX) keeps the 2^(s-1) codeword bits of the left child
+  // of the current node of stage s, at bit offset 2^(s-1) - 1.
+  localparam integer LEVELS = $clog2(NMAX);
   localparam integer SUM_W = NMAX - 1;
+  localparam integer CHUNKS = 4;
+
+  localparam integer FAST_LEVELS = $clog2(FAST) + 1;
 
   reg [SUM_W-1:0] sum_reg[0:PATHS-1];
-  wire [LEVELS:1] write_stage;
+  reg from_list_reg;
+  reg [LEVELS:1] write_stage_reg;
+  reg [LEVELS-1:1] above_reg;
+  reg [FAST_LEVELS-1:0] at_level_reg;
   genvar path;
   genvar level;
+  genvar stage;
+  genvar chunk;
 
   // ===========================================================================
-  // Stage that receives the finished subtree
+  // Source of the next finish
   // ===========================================================================
-  // The leaf's subtree grows through every right-child level above it; the
-  // first left child found keeps the result in its parent's stage.
+  // The list raises fin_list a cycle ahead of its own finish, and a Rate-0
+  // finish keeps every path on itself. The origins and the bit source are
+  // registered here, so the origin mux of every sum bit is driven by a
+  // register. Finishes are at least two cycles apart, which the bound
+  // checker asserts.
+  always @(posedge clk) begin
+    from_list_reg <= fin_list;
+  end
+
+  // ===========================================================================
+  // Leaf level decodes
+  // ===========================================================================
+  // The decodes of the leaf's level and start are registered from the values
+  // that the sequencer loads at this edge, so they always match the current
+  // leaf and no compare precedes the fan-out to the sum bits.
+  //
+  // The leaf's subtree grows through every right-child level above it, and
+  // the first left child found keeps the result in its parent's stage.
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_write
       wire [8:0] right_child_mask;
-      assign right_child_mask = ((9'd1 << (level - 1)) - 9'd1) & ~((9'd1 << fin_level) - 9'd1);
-      assign write_stage[level] = (fin_level <= level - 1) && !fin_start[level-1] &&
-          ((fin_start & right_child_mask) == right_child_mask);
+      assign right_child_mask = ((9'd1 << (level - 1)) - 9'd1) & ~((9'd1 << next_level) - 9'd1);
+      always @(posedge clk) begin
+        write_stage_reg[level] <= (next_level <= level - 1) && !next_start[level-1] &&
+            ((next_start & right_child_mask) == right_child_mask);
+      end
+    end
+    for (level = 1; level < LEVELS; level = level + 1) begin : g_above
+      always @(posedge clk) begin
+        above_reg[level] <= (next_level < level);
+      end
+    end
+    for (level = 0; level < FAST_LEVELS; level = level + 1) begin : g_at
+      always @(posedge clk) begin
+        at_level_reg[level] <= (next_level == level);
+      end
     end
   endgenerate
 
   // ===========================================================================
-  // Per-path copy and combine
+  // Stored part of every source path
   // ===========================================================================
-  generate
-    for (path = 0; path < PATHS; path = path + 1) begin : g_path
-      wire [PATH_W-1:0] origin;
-      wire [ SUM_W-1:0] source;
-      wire [ SUM_W-1:0] updated;
-      wire [  FAST-1:0] bits;
+  // The new sums are linear in the stored left children and in the leaf bits.
+  // The stored part is formed from each path's own registers, before the
+  // origin mux, so the exclusive ORs between levels run beside the fan-out of
+  // the origin select. Below the leaf's level it is zero.
+  wire [PATHS*SUM_W-1:0] kept;
 
-      assign origin = fin_origin[path*PATH_W+:PATH_W];
-      assign source = sum_reg[origin];
-      assign bits   = fin_bits[path*FAST+:FAST];
+  generate
+    for (path = 0; path < PATHS; path = path + 1) begin : g_source
+      wire [SUM_W-1:0] stored;
+
+      assign stored = sum_reg[path];
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         localparam integer WIDTH = 1 << level;
-        wire [WIDTH-1:0] subtree;
+        wire [WIDTH-1:0] chain;
 
         if (level == 0) begin : g_bottom
-          assign subtree = (fin_level == 0) ? bits[0] : 1'b0;
+          assign chain = 1'b0;
         end else begin : g_upper
           localparam integer HALF = WIDTH / 2;
-          wire [ HALF-1:0] left;
-          wire [ HALF-1:0] right;
-          wire [WIDTH-1:0] leaf_bits;
+          wire [HALF-1:0] left;
+          wire [HALF-1:0] right;
 
-          assign left  = source[HALF-1+:HALF];
-          assign right = g_level[level-1].subtree;
-          if (level <= 5) begin : g_fast
-            assign leaf_bits = bits[WIDTH-1:0];
-          end else begin : g_zero
-            assign leaf_bits = {WIDTH{1'b0}};
-          end
-          assign subtree = (fin_level == level) ? leaf_bits :
-              (fin_level < level) ? {right, left ^ right} : {WIDTH{1'b0}};
+          assign left  = stored[HALF-1+:HALF] & {HALF{above_reg[level]}};
+          assign right = g_level[level-1].chain;
+          assign chain = {right, left ^ right};
         end
 
-        assign updated[WIDTH-1+:WIDTH] = write_stage[level+1] ? subtree : source[WIDTH-1+:WIDTH];
+        assign kept[path*SUM_W+WIDTH-1+:WIDTH] = write_stage_reg[level+1] ? chain :
+            stored[WIDTH-1+:WIDTH];
       end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Per-path copy and leaf bits
+  // ===========================================================================
+  generate
+    for (path = 0; path < PATHS; path = path + 1) begin : g_path
+      localparam [PATH_W-1:0] SELF = path;
+      reg  [PATH_W-1:0] origin_reg;
+      wire [ SUM_W-1:0] leaf_update;
+      wire [ SUM_W-1:0] updated;
+      wire [  FAST-1:0] bits;
+
+      always @(posedge clk) begin
+        origin_reg <= fin_list ? fin_origin[path*PATH_W+:PATH_W] : SELF;
+      end
+
+      assign bits = from_list_reg ? fin_bits[path*FAST+:FAST] : {FAST{1'b0}};
+
+      // The leaf's bits at its level, repeated into both halves above it
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        localparam integer WIDTH = 1 << level;
+        wire [WIDTH-1:0] spread;
+        wire [WIDTH-1:0] leaf_term;
+
+        if (level < FAST_LEVELS) begin : g_fast
+          assign leaf_term = at_level_reg[level] ? bits[WIDTH-1:0] : {WIDTH{1'b0}};
+        end else begin : g_zero
+          assign leaf_term = {WIDTH{1'b0}};
+        end
+
+        if (level == 0) begin : g_bottom
+          assign spread = leaf_term;
+        end else begin : g_upper
+          wire [WIDTH/2-1:0] lower;
+
+          assign lower  = g_level[level-1].spread;
+          assign spread = {lower, lower} ^ leaf_term;
+        end
+
+        assign leaf_update[WIDTH-1+:WIDTH] = write_stage_reg[level+1] ? spread : {WIDTH{1'b0}};
+      end
+
+      assign updated = kept[origin_reg*SUM_W+:SUM_W] ^ leaf_update;
 
       always @(posedge clk) begin
         if (fin_valid) begin
@@ -95,31 +172,36 @@ module tmg_scl_psum #(
       // =======================================================================
       // Beta read for g
       // =======================================================================
-      reg  [  PES-1:0] beta;
-      wire [SUM_W-1:0] current;
+      reg     [                  PES-1:0] beta;
+      wire    [                SUM_W-1:0] current;
+      wire    [(LEVELS+1)*CHUNKS*PES-1:0] window;
+      integer                             option;
 
       assign current = sum_reg[path];
 
+      // Window of every stage and chunk, zero where the stage has no such chunk
+      for (stage = 0; stage <= LEVELS; stage = stage + 1) begin : g_stage
+        localparam integer HALF = (stage == 0) ? 0 : 1 << (stage - 1);
+        localparam integer WIDTH = (HALF < PES) ? HALF : PES;
+        for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+          localparam integer OPTION = stage * CHUNKS + chunk;
+          if ((HALF >= PES) && (chunk * PES < HALF)) begin : g_full
+            assign window[OPTION*PES+:PES] = current[HALF-1+chunk*PES+:PES];
+          end else if ((HALF > 0) && (chunk == 0)) begin : g_part
+            assign window[OPTION*PES+:PES] = {{(PES - WIDTH) {1'b0}}, current[HALF-1+:WIDTH]};
+          end else begin : g_none
+            assign window[OPTION*PES+:PES] = {PES{1'b0}};
+          end
+        end
+      end
+
       always @(*) begin
         beta = {PES{1'b0}};
-        case ({
-          rd_stage, rd_chunk
-        })
-          {4'd1, 2'd0} : beta[0+:1] = current[0+:1];
-          {4'd2, 2'd0} : beta[0+:2] = current[1+:2];
-          {4'd3, 2'd0} : beta[0+:4] = current[3+:4];
-          {4'd4, 2'd0} : beta[0+:8] = current[7+:8];
-          {4'd5, 2'd0} : beta[0+:16] = current[15+:16];
-          {4'd6, 2'd0} : beta[0+:32] = current[31+:32];
-          {4'd7, 2'd0} : beta = current[63+:64];
-          {4'd8, 2'd0} : beta = current[127+:64];
-          {4'd8, 2'd1} : beta = current[191+:64];
-          {4'd9, 2'd0} : beta = current[255+:64];
-          {4'd9, 2'd1} : beta = current[319+:64];
-          {4'd9, 2'd2} : beta = current[383+:64];
-          {4'd9, 2'd3} : beta = current[447+:64];
-          default: ;
-        endcase
+        for (option = 0; option < (LEVELS + 1) * CHUNKS; option = option + 1) begin
+          if ({rd_stage, rd_chunk} == option[STAGE_W+1:0]) begin
+            beta = window[option*PES+:PES];
+          end
+        end
       end
 
       assign rd_beta[path*PES+:PES] = beta;

@@ -18,6 +18,7 @@ module tmg_scl_seq #(
     input  wire [        1:0] head_kind,
     input  wire [LEVEL_W-1:0] head_level,
     input  wire [        8:0] head_start,
+    input  wire [LEVEL_W-1:0] head_entry_stage,
     input  wire               head_last,
     output wire               head_release_rate0,
     // leaf decisions
@@ -25,7 +26,8 @@ module tmg_scl_seq #(
     output wire               leaf_go,
     output wire [        1:0] leaf_kind,
     output wire [LEVEL_W-1:0] leaf_level,
-    output wire [        8:0] leaf_start,
+    output wire [LEVEL_W-1:0] next_level,
+    output wire [        8:0] next_start,
     output wire               last_issued,
     // step read (cycle A)
     output wire               rd_valid,
@@ -59,40 +61,29 @@ module tmg_scl_seq #(
   // ===========================================================================
   // Current leaf and step
   // ===========================================================================
-  reg     [        2:0] state_reg;
-  reg                   first_leaf_reg;
-  reg     [        1:0] kind_reg;
-  reg     [LEVEL_W-1:0] level_reg;
-  reg     [        8:0] start_reg;
-  reg                   last_reg;
-  reg     [LEVEL_W-1:0] stage_reg;
-  reg                   g_reg;
-  reg     [        1:0] chunk_reg;
-  reg     [LEVEL_W-1:0] right_level;
-  wire    [LEVEL_W-1:0] entry_stage;
-  wire                  entry_g;
-  wire                  entry_root;
-  wire    [LEVEL_W-1:0] stage;
-  wire                  g_step;
-  wire    [        1:0] chunk;
-  wire    [        1:0] chunk_last;
-  wire                  issue;
-  wire                  take;
-  wire                  producing;
-  integer               bit_index;
+  reg  [        2:0] state_reg;
+  reg                first_leaf_reg;
+  reg  [        1:0] kind_reg;
+  reg  [LEVEL_W-1:0] level_reg;
+  reg  [        8:0] start_reg;
+  reg                last_reg;
+  reg  [LEVEL_W-1:0] stage_reg;
+  reg                g_reg;
+  reg  [        1:0] chunk_reg;
+  wire [LEVEL_W-1:0] entry_stage;
+  wire               entry_g;
+  wire               entry_root;
+  wire [LEVEL_W-1:0] stage;
+  wire               g_step;
+  wire [        1:0] chunk;
+  wire [        1:0] chunk_last;
+  wire               issue;
+  wire               take;
+  wire               producing;
 
   // A leaf after the first enters through the g step of the node whose right
-  // child starts at the leaf; that child's level is the lowest set bit.
-  always @(*) begin
-    right_level = {LEVEL_W{1'b0}};
-    for (bit_index = 8; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (head_start[bit_index]) begin
-        right_level = bit_index[LEVEL_W-1:0];
-      end
-    end
-  end
-
-  assign entry_stage = first_leaf_reg ? log2n : right_level + 1'b1;
+  // child starts at the leaf
+  assign entry_stage = first_leaf_reg ? log2n : head_entry_stage;
   assign entry_g     = !first_leaf_reg;
   assign entry_root  = first_leaf_reg && (head_level == log2n);
   assign take        = (state_reg == STATE_NEXT) && head_valid;
@@ -171,7 +162,8 @@ module tmg_scl_seq #(
   assign last_issued        = (state_reg == STATE_DONE);
   assign leaf_kind          = kind_reg;
   assign leaf_level         = level_reg;
-  assign leaf_start         = start_reg;
+  assign next_level         = take ? head_level : level_reg;
+  assign next_start         = take ? head_start : start_reg;
 
   // ===========================================================================
   // Read issue (cycle A) and its write and capture (cycle B)
@@ -189,26 +181,36 @@ module tmg_scl_seq #(
   assign extract    = ((kind_now == KIND_RATE1) || (kind_now == KIND_SPC)) ?
       (({1'b0, list_size} < size) ? list_size[3:0] : size[3:0]) : 4'd0;
 
-  reg               b_valid_reg;
-  reg [LEVEL_W-1:0] b_stage_reg;
-  reg [        1:0] b_chunk_reg;
-  reg               b_capture_reg;
-  reg               b_channel_reg;
-  reg               b_first_reg;
-  reg               b_last_reg;
-  reg [        3:0] b_extract_reg;
-  reg               b_rate0_reg;
-  reg               go_reg;
+  reg                b_valid_reg;
+  reg  [LEVEL_W-1:0] b_stage_reg;
+  reg  [        1:0] b_chunk_reg;
+  reg                b_capture_reg;
+  reg                b_channel_reg;
+  reg                b_first_reg;
+  reg                b_last_reg;
+  reg  [        3:0] b_extract_reg;
+  reg                b_rate0_reg;
+  reg                b_rate0_finish_reg;
+  reg                go_reg;
+  wire               a_capture;
+  wire               a_last;
 
+  assign a_capture = (issue && producing) || (take && entry_root);
+  assign a_last    = (chunk == chunk_last) || (take && entry_root);
+
+  // The Rate-0 finish has its own register, because it enables every
+  // partial-sum register and its fan-out leaves no time for gates before it.
   always @(posedge clk) begin
     if (!rst_n || start || stop) begin
-      b_valid_reg   <= 1'b0;
-      b_capture_reg <= 1'b0;
-      go_reg        <= 1'b0;
+      b_valid_reg        <= 1'b0;
+      b_capture_reg      <= 1'b0;
+      b_rate0_finish_reg <= 1'b0;
+      go_reg             <= 1'b0;
     end else begin
-      b_valid_reg   <= issue;
-      b_capture_reg <= (issue && producing) || (take && entry_root);
-      go_reg        <= b_capture_reg && b_last_reg && !b_rate0_reg;
+      b_valid_reg        <= issue;
+      b_capture_reg      <= a_capture;
+      b_rate0_finish_reg <= a_capture && a_last && (kind_now == KIND_RATE0);
+      go_reg             <= b_capture_reg && b_last_reg && !b_rate0_reg;
     end
   end
 
@@ -217,7 +219,7 @@ module tmg_scl_seq #(
     b_chunk_reg   <= chunk;
     b_channel_reg <= take && entry_root;
     b_first_reg   <= (chunk == 2'd0);
-    b_last_reg    <= (chunk == chunk_last) || (take && entry_root);
+    b_last_reg    <= a_last;
     b_extract_reg <= extract;
     b_rate0_reg   <= (kind_now == KIND_RATE0);
   end
@@ -235,7 +237,7 @@ module tmg_scl_seq #(
   assign capture_last    = b_last_reg;
   assign capture_extract = b_extract_reg;
   assign capture_update  = b_rate0_reg;
-  assign rate0_finish    = b_capture_reg && b_last_reg && b_rate0_reg;
+  assign rate0_finish    = b_rate0_finish_reg;
   assign leaf_go         = go_reg;
 
 endmodule

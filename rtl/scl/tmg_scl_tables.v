@@ -45,6 +45,7 @@ module tmg_scl_tables (
 
 
   localparam integer ROWS = NMAX_DEC / 16;
+  localparam integer ROW_INDEX_W = $clog2(ROWS);
   localparam integer READS = 4;
   localparam integer ROW_GROUPS = ROWS / TBL_LANES;
   localparam integer ENTRY_GROUPS = (INFO_MAX + TBL_LANES - 1) / TBL_LANES;
@@ -146,7 +147,9 @@ module tmg_scl_tables (
       always @(posedge clk) begin
         for (write_lane = 0; write_lane < TBL_LANES; write_lane = write_lane + 1) begin
           if (selected && write_frozen) begin
-            frozen_mem[{tbl_addr[2:0], write_lane[1:0]}] <= lane_row[write_lane*ROW_LLRS+:ROW_LLRS];
+            frozen_mem[{
+              tbl_addr[ROW_INDEX_W-3:0], write_lane[1:0]
+            }] <= lane_row[write_lane*ROW_LLRS+:ROW_LLRS];
           end
           if (selected && write_info) begin
             column_mem[lane_entry[write_lane*ENTRY_ADDR_W+:ENTRY_ADDR_W]] <=
@@ -221,7 +224,16 @@ module tmg_scl_tables (
   // ===========================================================================
   // Active set outputs
   // ===========================================================================
-  assign frozen = active_reg ? frozen_set[NMAX_DEC+:NMAX_DEC] : frozen_set[0+:NMAX_DEC];
+  // The frozen set is registered after the set select, because the planner
+  // decides a leaf from it in one cycle. The planner starts a cycle after
+  // the swap, when the register already holds the new set.
+  reg [NMAX_DEC-1:0] frozen_reg;
+
+  always @(posedge clk) begin
+    frozen_reg <= active_reg ? frozen_set[NMAX_DEC+:NMAX_DEC] : frozen_set[0+:NMAX_DEC];
+  end
+
+  assign frozen = frozen_reg;
   assign constant = active_reg ? constant_set[CRC24_W+:CRC24_W] : constant_set[0+:CRC24_W];
   assign info_rd_data    = active_reg ? info_set[READS*TBL_ENTRY_W+:READS*TBL_ENTRY_W] :
       info_set[0+:READS*TBL_ENTRY_W];

@@ -4,6 +4,7 @@
 """Drives tmg_scl from Python models of code construction and the LLR store,
 and checks every result and every list update against the bit-exact model."""
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -19,7 +20,6 @@ from tmg_model.ratematch import rate_match
 STORE_RD_LATENCY = 3
 ROW_LLRS = 16
 CH_W = 6
-PATHS = 8
 PM_W = 10
 RNTIS = 4
 TBL_FROZEN = 0
@@ -33,6 +33,16 @@ ST_ERR_ECC = 0x30
 ST_ABORTED = 0x40
 JOB_DCI = codecon.JOB_DCI
 JOB_PBCH = codecon.JOB_PBCH
+
+# Sizes of the engine under test. A reduced build (TMG_LIST_MAX and
+# TMG_LOG2N_MAX_DEC) names its own in SCL_LIST_MAX and SCL_LOG2N_MAX, and the
+# job generators then draw only jobs that it can decode.
+LIST_MAX = int(os.environ.get("SCL_LIST_MAX", "8"))
+LOG2N_MAX = int(os.environ.get("SCL_LOG2N_MAX", "9"))
+PATHS = LIST_MAX
+PATH_W = max(1, PATHS.bit_length() - 1)
+LIST_SIZES = [size for size in (1, 2, 4, 8) if size <= LIST_MAX]
+PBCH_FITS = LOG2N_MAX >= 9
 
 
 # ---------------------------------------------------------------------------
@@ -99,9 +109,20 @@ def dci_job(rng, K, E, list_size, snr_db=None, rnti_count=None, rnti_slot=None,
     return job.prepare()
 
 
+def code_fits(K, E):
+    return select_n(K, E, 9) <= (1 << LOG2N_MAX)
+
+
 def random_dci_job(rng, list_size, snr_db=None, K=None, E=None, name=""):
-    K = int(rng.integers(36, 165)) if K is None else K
-    E = int(rng.integers(K + 8, 3 * K + 200)) if E is None else E
+    """A DCI job with K and E drawn where not given. Drawn sizes are drawn
+    again until the code fits the engine, which the full size always does."""
+    drawn_k = K is None
+    drawn_e = E is None
+    for _ in range(10000):
+        K = int(rng.integers(36, 165)) if drawn_k else K
+        E = int(rng.integers(K + 8, 3 * K + 200)) if drawn_e else E
+        if code_fits(K, E) or not (drawn_k or drawn_e):
+            break
     return dci_job(rng, K=K, E=E, list_size=list_size, snr_db=snr_db,
                    slot=int(rng.integers(0, 8)), name=f"{name} K={K} E={E}")
 
@@ -135,6 +156,8 @@ def kill_job(list_size, attempts=400):
         K = int(rng.integers(36, 165))
         E = int(rng.integers(K + 4, 2 * K + 64))
         A = K - 24
+        if not code_fits(K, E):
+            continue
         log2n = select_n(K, E, 9).bit_length() - 1
         tables = codecon.build_tables(JOB_DCI, log2n, K, E)
         leaf, entry = first_parity_leaf(tables)
@@ -404,11 +427,12 @@ class SclBench:
                     if not (valid >> slot) & 1:
                         continue
                     candidate = (index >> (4 * slot)) & 0xF
-                    source = (origin >> (3 * slot)) & 0x7
+                    source = (origin >> (PATH_W * slot)) & ((1 << PATH_W) - 1)
                     paths.append((slot, candidate >> 1, candidate, metrics[slot], alive[source]))
                 self.current.events.append(("sort", tuple(paths)))
                 self.before_valid = valid
-                self.before_alive = [alive[(origin >> (3 * s)) & 0x7] for s in range(PATHS)]
+                self.before_alive = [alive[(origin >> (PATH_W * s)) & ((1 << PATH_W) - 1)]
+                                     for s in range(PATHS)]
             else:
                 killed = tuple(s for s in range(PATHS)
                                if (self.before_valid >> s) & 1 and not (valid >> s) & 1)

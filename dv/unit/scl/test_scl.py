@@ -4,9 +4,10 @@
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.types import LogicArray
 
-from scl_env import (ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, SclBench, check_job, coverage, dci_job, kill_job,
-                     pbch_job, random_dci_job)
+from scl_env import (LIST_MAX, LIST_SIZES, PBCH_FITS, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, SclBench,
+                     check_job, code_fits, coverage, dci_job, kill_job, pbch_job, random_dci_job)
 from unit_harness import Watchdog
 
 # Cycle limits: one job at N = 512 and L = 8 takes about 1,000 cycles after its
@@ -80,6 +81,7 @@ async def test_list1_sizes(dut):
     await bench.start()
     shapes = [(30, 32), (32, 32), (31, 32), (25, 32), (36, 64), (50, 100), (40, 128),
               (80, 200), (100, 256), (164, 432), (164, 864), (36, 864)]
+    shapes = [(k, e) for k, e in shapes if code_fits(k, e)]
     jobs = [dci_job(rng, K=k, E=e, list_size=1, name=f"K{k}E{e}") for k, e in shapes]
     jobs += [dci_job(rng, K=k, E=e, list_size=1, snr_db=-1.0, name=f"K{k}E{e}noisy")
              for k, e in shapes]
@@ -102,7 +104,7 @@ async def test_list(dut, list_size, noisy):
     jobs = []
     for number in range(10):
         snr = float(rng.uniform(-4.0, 0.0)) if noisy else None
-        if number % 5 == 4:
+        if number % 5 == 4 and PBCH_FITS:
             jobs.append(pbch_job(rng, list_size, snr_db=snr, name=f"pbch{number}"))
         else:
             jobs.append(random_dci_job(rng, list_size, snr_db=snr, name=f"dci{number}"))
@@ -124,9 +126,9 @@ async def test_overlap(dut):
     await bench.start()
     jobs = []
     for number in range(12):
-        list_size = int(rng.choice([1, 2, 4, 8]))
+        list_size = int(rng.choice(LIST_SIZES))
         snr = float(rng.uniform(-3.0, 1.0)) if number % 2 else None
-        if number % 4 == 3:
+        if number % 4 == 3 and PBCH_FITS:
             jobs.append(pbch_job(rng, list_size, snr_db=snr, name=f"pbch{number}"))
         else:
             jobs.append(random_dci_job(rng, list_size, snr_db=snr, name=f"dci{number}"))
@@ -144,9 +146,10 @@ async def test_discard_next(dut):
     rng = np.random.default_rng(35)
     bench = SclBench(dut, rng)
     await bench.start()
-    jobs = [random_dci_job(rng, int(rng.choice([1, 2, 4, 8])), snr_db=None, name=f"dci{number}")
+    jobs = [random_dci_job(rng, int(rng.choice(LIST_SIZES)), snr_db=None, name=f"dci{number}")
             for number in range(6)]
-    dropped = [random_dci_job(rng, 8, snr_db=None, name=f"dropped{number}") for number in range(6)]
+    dropped = [random_dci_job(rng, LIST_MAX, snr_db=None, name=f"dropped{number}")
+               for number in range(6)]
     watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs) * 2)
     failures = 0
     for job, cancelled in zip(jobs, dropped):
@@ -196,7 +199,7 @@ async def test_ecc(dut):
     watchdog = Watchdog(dut, CYCLES_PER_JOB * 8)
     failures = 0
     for number in range(3):
-        job = random_dci_job(rng, 4, name=f"ecc{number}")
+        job = random_dci_job(rng, min(4, LIST_MAX), name=f"ecc{number}")
         rows = 1 << (job.log2n - 4)
         bench.uncorrectable = {(job.slot, int(rng.integers(0, rows)))}
         result = await bench.run(job)
@@ -255,7 +258,7 @@ async def test_recheck_mismatch(dut):
     bench = SclBench(dut, rng)
     await bench.start()
     watchdog = Watchdog(dut, CYCLES_PER_JOB * 4)
-    for list_size in (1, 8):
+    for list_size in (1, LIST_MAX):
         job = random_dci_job(rng, list_size, name=f"upset L={list_size}")
         assert job.expected.found
         tables = job.tables
@@ -267,8 +270,13 @@ async def test_recheck_mismatch(dut):
             await FallingEdge(dut.clk)
             if str(dut.u_final.state_reg.value) == "010":
                 break
-        bits = int(dut.u_final.bits_reg.value)
-        dut.u_final.bits_reg.value = bits ^ (1 << entry)
+        # Bits past K were never written and may be unknown, so the flip is
+        # made on the text of the value
+        bits = list(str(dut.u_final.bits_reg.value))
+        place = len(bits) - 1 - entry
+        assert bits[place] in "01", bits[place]
+        bits[place] = "1" if bits[place] == "0" else "0"
+        dut.u_final.bits_reg.value = LogicArray("".join(bits))
         result = await bench.result(job)
         assert result["status"] == ST_NOT_FOUND and result["found"] == 0, result
         assert result["payload"] == 0 and result["metric"] == 0, result
