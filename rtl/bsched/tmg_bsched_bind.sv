@@ -41,6 +41,7 @@ bind tmg_bsched tmg_bsched_chk u_bsched_chk (
     }),
     .scl_abort_pulse(scl_abort_pulse),
     .scl_wdog_pulse(scl_wdog_pulse),
+    .wdog_scl(wdog_scl),
     .bp_job_valid(bp_job_valid),
     .bp_job_ready(bp_job_ready),
     .bp_job_slot(bp_job_slot),

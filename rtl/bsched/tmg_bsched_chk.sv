@@ -39,6 +39,7 @@ module tmg_bsched_chk (
     input wire [164:0] scl_res_payload,
     input wire         scl_abort_pulse,
     input wire         scl_wdog_pulse,
+    input wire [ 19:0] wdog_scl,
     input wire         bp_job_valid,
     input wire         bp_job_ready,
     input wire [  2:0] bp_job_slot,
@@ -77,54 +78,61 @@ module tmg_bsched_chk (
 
   localparam integer PASS_LIMIT = 8;
   localparam integer STARTS_MAX = 2;
+  localparam integer AGE_W = 21;
 
   // ===========================================================================
   // Shadow state
   // ===========================================================================
-  logic        job_fire;
-  logic        res_fire;
-  logic        rr_start_fire;
-  logic        rr_done_fire;
-  logic        cc_fire;
-  logic        scl_job_fire;
-  logic        scl_res_fire;
-  logic        bp_job_fire;
-  logic        bp_res_fire;
-  logic [ 7:0] owned;
-  logic [ 7:0] fetching;
-  logic [ 7:0] filled;
-  logic [ 1:0] starts         [0:7];
-  logic [15:0] outstanding    [0:1];
-  logic        cc_open;
-  logic [ 1:0] cc_target;
-  logic [ 2:0] cc_slot;
-  logic        scl_tables;
-  logic [ 2:0] scl_table_slot;
-  logic        bp_tables;
-  logic [ 2:0] bp_table_slot;
-  logic        scl_busy;
-  logic [ 2:0] scl_slot;
-  logic        scl_expired;
-  logic        bp_busy;
-  logic [ 2:0] bp_slot;
-  logic [ 3:0] passes         [0:7];
-  logic        job_ring;
-  logic [ 3:0] job_rob;
-  logic        res_ring;
-  logic [ 3:0] res_rob;
-  logic [ 1:0] res_engine;
-  logic [ 2:0] res_class;
-  logic [ 7:0] res_status;
-  logic        commit_hp;
-  logic        bp_commit_hp;
-  logic [ 2:0] head_slot;
-  logic [ 2:0] bp_head_slot;
-  logic [ 3:0] passes_now;
-  logic [ 3:0] bp_passes_now;
-  logic        slot_ring      [0:7];
-  logic [ 3:0] slot_rob       [0:7];
-  logic [ 7:0] res_match;
-  logic [ 7:0] offered;
+  logic             job_fire;
+  logic             res_fire;
+  logic             rr_start_fire;
+  logic             rr_done_fire;
+  logic             cc_fire;
+  logic             scl_job_fire;
+  logic             scl_res_fire;
+  logic             bp_job_fire;
+  logic             bp_res_fire;
+  logic [      7:0] owned;
+  logic [      7:0] fetching;
+  logic [      7:0] filled;
+  logic [      1:0] starts         [0:7];
+  logic [     15:0] outstanding    [0:1];
+  logic             cc_open;
+  logic [      1:0] cc_target;
+  logic [      2:0] cc_slot;
+  logic             scl_tables;
+  logic [      2:0] scl_table_slot;
+  logic             bp_tables;
+  logic [      2:0] bp_table_slot;
+  logic             scl_busy;
+  logic [      2:0] scl_slot;
+  logic             scl_expired;
+  logic             bp_busy;
+  logic [      2:0] bp_slot;
+  logic [      3:0] passes         [0:7];
+  logic             job_ring;
+  logic [      3:0] job_rob;
+  logic             res_ring;
+  logic [      3:0] res_rob;
+  logic [      1:0] res_engine;
+  logic [      2:0] res_class;
+  logic [      7:0] res_status;
+  logic             commit_hp;
+  logic             bp_commit_hp;
+  logic [      2:0] head_slot;
+  logic [      2:0] bp_head_slot;
+  logic [      3:0] passes_now;
+  logic [      3:0] bp_passes_now;
+  logic             slot_ring      [0:7];
+  logic [      3:0] slot_rob       [0:7];
+  logic [      7:0] res_match;
+  logic [      7:0] offered;
+  logic [     15:0] held           [0:1];
+  logic             held_lost;
+  logic             released_early;
+  logic [AGE_W-1:0] scl_age;
+  logic             scl_offered;
+  logic             scl_abort_sent;
 
   function automatic logic [2:0] index_of(input logic [7:0] one_hot);
     index_of = 3'd0;
@@ -170,6 +178,40 @@ module tmg_bsched_chk (
   always_comb begin
     for (int slot = 0; slot < 8; slot++) begin
       res_match[slot] = owned[slot] && (slot_ring[slot] == res_ring) && (slot_rob[slot] == res_rob);
+    end
+  end
+
+  // Jobs held in a slot or in the output register
+  always_comb begin
+    held[0] = '0;
+    held[1] = '0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (owned[slot]) held[slot_ring[slot]][slot_rob[slot]] = 1'b1;
+    end
+    if (res_valid) held[res_ring][res_rob] = 1'b1;
+    held_lost = ((outstanding[0] & ~held[0]) != '0) || ((outstanding[1] & ~held[1]) != '0);
+    released_early = 1'b0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (release_mask[slot] && outstanding[slot_ring[slot]][slot_rob[slot]]
+          && !(res_valid && (res_ring == slot_ring[slot]) && (res_rob == slot_rob[slot])))
+        released_early = 1'b1;
+    end
+  end
+
+  // SCL run age, counted from the cycle after the engine takes the job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scl_age        <= '0;
+      scl_offered    <= 1'b0;
+      scl_abort_sent <= 1'b0;
+    end else if (scl_job_fire) begin
+      scl_age        <= '0;
+      scl_offered    <= 1'b0;
+      scl_abort_sent <= 1'b0;
+    end else if (scl_busy && !scl_res_fire) begin
+      if (scl_age != '1) scl_age <= scl_age + 1'b1;
+      if (scl_res_valid) scl_offered <= 1'b1;
+      if (scl_abort_pulse) scl_abort_sent <= 1'b1;
     end
   end
 
@@ -359,6 +401,14 @@ module tmg_bsched_chk (
   a_result_expected :
   assert property (@(posedge clk) res_fire |-> outstanding[res_ring][res_rob]);
 
+  // Nothing lost: a job without a result is in a slot or at the output, and a
+  // slot is released only once its result has been sent
+  a_job_not_lost :
+  assert property (@(posedge clk) !held_lost);
+
+  a_release_reported :
+  assert property (@(posedge clk) !released_early);
+
   // A job reports only when no LLR read of it can follow, so a drained ring
   // has no read left in flight
   a_result_after_fetch :
@@ -445,6 +495,25 @@ module tmg_bsched_chk (
   a_commits_apart :
   assert property (@(posedge clk)
       !(scl_commit_valid && bp_commit_valid && (commit_slot == bp_commit_slot)));
+
+  // SCL watchdog: a job taken in cycle a without a result offered by
+  // a + WDOG_SCL + 1 gets the abort in cycle a + WDOG_SCL + 2, never earlier
+  a_scl_wdog_due :
+  assert property (@(posedge clk)
+      scl_busy && (scl_age == AGE_W'(wdog_scl) + 1'b1) && !scl_offered && !scl_abort_sent
+      |-> scl_abort_pulse);
+
+  a_scl_wdog_late :
+  assert property (@(posedge clk)
+      scl_wdog_pulse |-> (scl_age == AGE_W'(wdog_scl) + 1'b1) && !scl_offered);
+
+  // An offered engine result waits only for the output, SCL first
+  a_scl_res_taken :
+  assert property (@(posedge clk) scl_res_valid && (!res_valid || res_ready) |-> scl_res_ready);
+
+  a_bp_res_taken :
+  assert property (@(posedge clk)
+      bp_res_valid && !scl_res_valid && (!res_valid || res_ready) |-> bp_res_ready);
 
   // One watchdog expiry per SCL job, always with the abort pulse
   a_wdog_once :

@@ -291,6 +291,60 @@ module tmg_cmd_chk #(
   assert property (@(posedge clk) disable iff (!chk_armed) 
       rst_n && phase_rsp_ok |-> records_reg[record_ring] != accepted_reg[record_ring]);
 
+  // Each record carries the tag of the descriptor that it reports, or 0 when
+  // the fetch of that descriptor returned a read error. Descriptors are
+  // fetched in ring order, so the n-th fetch of a ring is its n-th record.
+  localparam int TAGS = 64;
+
+  logic [ 1:0]                 first_beat_reg;
+  logic [ 1:0][    15:0]       read_tag_reg;
+  logic [ 1:0]                 read_err_reg;
+  logic [ 1:0][TAGS-1:0][15:0] fetched_tag_reg;
+  logic [ 1:0][    15:0]       beat_tag;
+  logic [ 1:0]                 beat_err;
+  logic [15:0]                 record_tag;
+  logic [15:0]                 expected_tag;
+
+  assign record_tag   = body_low_reg[31:16];
+  assign expected_tag = fetched_tag_reg[record_ring][records_reg[record_ring][5:0]];
+
+  always_comb begin
+    for (int ring = 0; ring < 2; ring++) begin
+      beat_tag[ring] = first_beat_reg[ring] ? desc_rd_rsp_data[ring*128+16+:16] : read_tag_reg[ring];
+      beat_err[ring] = desc_rd_rsp_err[ring*2+1] || (!first_beat_reg[ring] && read_err_reg[ring]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_beat_reg <= '1;
+      read_err_reg   <= '0;
+    end else begin
+      for (int ring = 0; ring < 2; ring++) begin
+        if (desc_rd_rsp_valid[ring] && desc_rd_rsp_ready[ring]) begin
+          first_beat_reg[ring] <= desc_rd_rsp_last[ring];
+          read_tag_reg[ring]   <= beat_tag[ring];
+          read_err_reg[ring]   <= beat_err[ring];
+        end
+      end
+    end
+    for (int ring = 0; ring < 2; ring++) begin
+      if (rst_n && fetch_last_take[ring]) begin
+        fetched_tag_reg[ring][accepted_reg[ring][5:0]] <= beat_err[ring] ? 16'd0 : beat_tag[ring];
+      end
+    end
+  end
+
+  a_record_tag :
+  assert property (@(posedge clk) disable iff (!chk_armed) 
+      rst_n && phase_rsp_ok |-> record_tag == expected_tag)
+  else $error("record tag %h, descriptor tag %h", $sampled(record_tag), $sampled(expected_tag));
+
+  a_tags_kept :
+  assert property (@(posedge clk) disable iff (!chk_armed) 
+      !rst_n || (accepted_reg[0] - records_reg[0] < 16'(TAGS) &&
+                 accepted_reg[1] - records_reg[1] < 16'(TAGS)));
+
   a_reads_bounded :
   assert property (@(posedge clk) disable iff (!chk_armed) 
       !rst_n || reads_open_reg[0] <= 5'(HP_DEPTH) && reads_open_reg[1] <= 5'(NP_DEPTH));

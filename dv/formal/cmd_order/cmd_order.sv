@@ -4,7 +4,8 @@
 module cmd_order #(
     parameter int DEPTH     = 2,
     parameter int RING_SIZE = 4,
-    parameter int CQ_SIZE   = 4
+    parameter int CQ_SIZE   = 4,
+    parameter int GROUPS    = 4
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -49,8 +50,11 @@ module cmd_order #(
   logic         res_ready;
 
   tmg_cmd #(
-      .HP_ROB_DEPTH(DEPTH),
-      .NP_ROB_DEPTH(DEPTH)
+      .HP_ROB_DEPTH (DEPTH),
+      .NP_ROB_DEPTH (DEPTH),
+      .OCC_ENTRIES  (GROUPS),
+      .CACHE_ENTRIES(GROUPS),
+      .SCAN_READS   (2)
   ) u_cmd (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -275,6 +279,46 @@ module cmd_order #(
     end
   end
 
+`ifdef COVER_ENV
+  // The cover traces are searched with a fast and error-free memory, which
+  // shortens the search and leaves each trace valid in the full environment
+  always @* begin
+    if (!first) begin
+      assume (desc_rd_req_ready == 2'b11 && desc_rd_rsp_err == 4'd0);
+      for (int ring = 0; ring < 2; ring++) begin
+        if (reads_open[ring] != 4'd0) assume (desc_rd_rsp_valid[ring]);
+      end
+      assume (rec_wr_req_ready && rec_wr_dat_ready && rec_wr_rsp_err == 2'd0);
+      if (writes_done != 2'd0) assume (rec_wr_rsp_valid);
+      assume (job_ready);
+      assume (hp_enable && np_enable && !np_abort_pulse);
+    end
+  end
+`endif
+
+`ifdef COVER_OCC
+  // The occasion covers start from an occasion of three candidates of one
+  // key at the head of the high-priority ring, all visible, with free RNTIs,
+  // and the scheduler answers every job it holds
+  logic [127:0] key_mask;
+
+  assign key_mask = {32'hFFFF_FFFF, 32'hC0F8_FFFF, 32'hFFFF_FFFF, {16'd0, 11'h7FF, 1'b0, 4'hF}};
+
+  always @* begin
+    if (!first) begin
+      assume (hp_pi == 10'd3 && np_pi == 10'd0);
+      assume (contents[0][0][0][4] && contents[0][0][0][64+24+:6] == 6'd3);
+      for (int slot = 1; slot < 3; slot++) begin
+        assume (!contents[0][slot][0][4]);
+        assume ((contents[0][slot][0] & key_mask) == (contents[0][0][0] & key_mask));
+        assume (contents[0][slot][1][127:64] == contents[0][0][1][127:64]);
+        assume (contents[0][slot][2] == contents[0][0][2] && contents[0][slot][3] == contents[0][0][3]);
+      end
+      if (given != '0) assume (res_valid);
+    end
+  end
+`endif
+
   // ===========================================================================
   // Completion order
   // ===========================================================================
@@ -285,16 +329,19 @@ module cmd_order #(
   logic                              phase_due;
   logic                              phase_open;
   logic [        1:0]                beats_left;
+  logic [      127:0]                body_first;
   logic [       63:0]                body_low;
   logic [        1:0][         15:0] accepted;
   logic [        1:0][         15:0] records;
   logic [        1:0][RING_SIZE-1:0] pending;
+  logic [        1:0][RING_SIZE-1:0] fetch_err;
   logic                              phase_rsp_ok;
   logic                              record_ring;
   logic [       15:0]                record_tag;
   logic [       15:0]                record_seq;
   logic [INDEX_W-1:0]                record_slot;
 
+  assign body_low     = body_first[63:0];
   assign phase_rsp_ok = rec_wr_rsp_valid && phase_open && !rec_wr_rsp_err[1];
   assign record_ring  = body_low[1];
   assign record_tag   = body_low[31:16];
@@ -332,11 +379,12 @@ module cmd_order #(
         if (fetch_done[ring]) begin
           accepted[ring] <= accepted[ring] + 16'd1;
           pending[ring][read_slot[ring][read_head[ring]]] <= 1'b1;
+          fetch_err[ring][read_slot[ring][read_head[ring]]] <= desc_rd_rsp_err[ring*2+1];
         end
       end
     end
     if (rec_wr_dat_valid && rec_wr_dat_ready && body_open && beats_left == 2'd2) begin
-      body_low <= rec_wr_dat_data[63:0];
+      body_first <= rec_wr_dat_data;
     end
   end
 
@@ -350,7 +398,7 @@ module cmd_order #(
         assert (record_seq == records[record_ring]);
         assert (records[record_ring] != accepted[record_ring]);
         assert (pending[record_ring][record_slot]);
-        assert (record_tag == 16'd0 || record_tag == 16'(record_slot + 1));
+        assert (record_tag == (fetch_err[record_ring][record_slot] ? 16'd0 : 16'(record_slot + 1)));
       end
       if (rec_wr_req_valid && rec_wr_req_beats == 5'd1) begin
         assert (phase_due && !body_open);
@@ -358,11 +406,51 @@ module cmd_order #(
     end
   end
 
-  // Reachability: the first record of each ring
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  // Scan events are taken from the scan itself: a candidate that joins no
+  // group because the union would pass four RNTIs starts a second group of
+  // its key (split)
+  logic       record_follower;
+  logic       record_retried;
+  logic [7:0] record_status;
+  logic       split_seen;
+  logic       follower_seen;
+  logic       abort_seen;
+
+  assign record_follower = body_first[3];
+  assign record_status   = body_first[15:8];
+  assign record_retried  = body_first[64+13];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_seen    <= 1'b0;
+      follower_seen <= 1'b0;
+      abort_seen    <= 1'b0;
+    end else begin
+      if (u_cmd.u_scan.match_write && u_cmd.u_scan.eligible_reg && u_cmd.u_scan.any_reg &&
+          !u_cmd.u_scan.fits_reg)
+        split_seen <= 1'b1;
+      if (u_cmd.u_scan.match_write && u_cmd.u_scan.joins_group) follower_seen <= 1'b1;
+      if (hp_abort_pulse) abort_seen <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !first) begin
-      cover (phase_rsp_ok && record_ring == 1'b0 && records[0] == 16'd0);
-      cover (phase_rsp_ok && record_ring == 1'b1 && records[1] == 16'd0);
+      c_first_hp : cover (phase_rsp_ok && record_ring == 1'b0 && records[0] == 16'd0);
+`ifndef COVER_OCC
+      c_first_np : cover (phase_rsp_ok && record_ring == 1'b1 && records[1] == 16'd0);
+`endif
+`ifdef COVER_OCC
+      c_follower : cover (phase_rsp_ok && record_follower);
+      c_split : cover (phase_rsp_ok && record_ring == 1'b0 && split_seen && records[0] >= 16'd2);
+      c_abort_follower : cover (phase_rsp_ok && record_follower && abort_seen);
+      c_abort_aborted :
+      cover (phase_rsp_ok && follower_seen && abort_seen && record_status == 8'h40);
+      c_retry : cover (phase_rsp_ok && record_follower && record_retried);
+`endif
     end
   end
 
