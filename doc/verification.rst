@@ -64,12 +64,84 @@ T21   UCI encoder over A, N, modes, errors, abort    ``uci``             Model o
 T22   Error unit: counts, capture, injection         ``err``             Cycle model
 T23   Top level: BP, occasions, UCI, store upsets,   ``top_*``           Records vs model,
       occasion target, latency, reset rule                               cycle targets
+T24   Top level: SCL watchdog at acceptance and in   ``top_watchdog``    Records, ``WDOG_EXP``,
+      mid-decode, one expiry then a decode, BP                           cause, reread LLRs
+      watchdog in mid-pass, UCI watchdog
+T25   Top level: outcome cache upsets, corrected,    ``top_cache``       Records, ECC counts,
+      uncorrectable, and a three-bit upset that                          ``ECC_FIRST``,
+      the follower recheck catches                                       ``INTERNAL_ERR``, causes
+T26   Top level: corner cases of the requirements    ``top_corners``     Records vs model, cycles
+      (table below)                                  and others
+T27   Top level: occasion member with its own        ``top_corners``     Records by the rule of
+      ``OCC_START`` rejected with                                        interface section 5.3
+      ``ERR_OCC_VISIBLE``, grouped by the scan
+T28   Top level: SCL latency, N = 512, K = 164,      ``top_latency``     At most 1,200 cycles;
+      L = 8, BP off, from the last LLR row stored                        BP on reported beside it
+      to the SCL decision
 ====  ============================================  ==================  =========================
+
+The corner cases of the requirements are held by the top-level tests in the following table.
+
+=============================================  ===================================  ===============
+Corner case                                    Test                                 Run
+=============================================  ===================================  ===============
+E exactly at the puncturing-to-shortening      ``puncturing_boundary``              ``top_code``
+boundary (16K = 7E, and E one lower)
+Repetition saturating every LLR                ``repetition_saturation``            ``top_code``
+Every path killed at the first CRC bit         ``paths_killed_at_first_crc_bit``    ``top_corners``
+A double-bit ECC error mid-decode with the     ``double_error_mid_decode``          ``top_corners``
+next job queued                                ``uncorrectable_retry``              ``top_ecc``
+An abort during an AXI burst                   ``abort_during_burst``               ``top_abort``
+N = 32                                         ``uci_at_n32``                       ``top_corners``
+                                               ``code_lengths``                     ``top_code``
+=============================================  ===================================  ===============
+
+Every decode K is at least 36, so a decode job at N = 32 always fails ``ERR_K_N``, and N = 32
+is decoded only in the SCL unit run (T11). At the top level it is reached by UCI with A = 12 to
+20, in shortening and repetition, because puncturing needs E >= 16K/7, which is above 32. For
+the first-CRC-bit case the first parity bit in decoding order is inverted in a noise-free
+frame, and a frame is kept only when the model loses every path in the leaf that holds that
+bit. The double-bit error is armed through ``ECC_INJECT`` after the SCL engine has accepted
+a long L = 8 job, so it lands in a row of the queued jobs that rate recovery writes meanwhile.
+
+Top-level tests drive and observe the ports only, except in the cases below. T28 stamps the
+channel store's write handshake (``st_wr_valid``, ``st_wr_ready``, ``st_wr_slot``) and the SCL
+engine's job and result handshakes (``scl_job_*``, ``scl_res_*``) inside ``tmg_top``, because
+the specified latency starts and ends there. T24 and T26 use the same probe to count SCL passes
+and to find the store rows of a retry. The three-bit case of T25 inverts three bits of an
+outcome-cache entry in the array of the cache macro's simulation model, right after the
+entry is written, because ``ECC_INJECT`` flips at most two bits and SECDED corrects or detects
+every such error, so a recheck mismatch cannot be produced through the ports.
 
 3. Cover points
 ===============
 
-The functional cover points are given in the following table.
+The cover points are sampled with cocotb-coverage in every top-level run. A bin is taken
+from what the block shows at its ports (completion records, register reads and memory
+writes) together with the descriptor and buffers that the testbench sent. Where the record
+does not tell which rule applied, such as the termination rule that ended a BP pass or the
+leaf in which the last SCL path died, the bin is taken from the model's prediction for that
+job, and only when the record equals the prediction. An injected store or cache error is
+credited to the last armed ``ECC_INJECT`` setting when a count, ``ECC_FIRST``,
+``IRQ_STATUS`` or a record shows an error of the kind that setting makes. A job is counted
+as retried by the SCL watchdog only when no uncorrectable store injection was armed in the
+test before its record, because both causes set ``RETRIED``.
+
+Each run writes every point and bin with its hit count to ``cover_points.json`` in its run
+folder, after every record and at the end of every test, whether the test passed or not.
+``dv/coverage/cover_points.py`` merges the files of the given run folders into one report,
+which lists each bin with its hits and the runs that hit it:
+
+.. code-block:: text
+
+   python3 dv/coverage/cover_points.py --report FILE RUN_DIR...
+
+The script exits with a non-zero status when a run folder has no readable file, when a
+bin is not hit, or when a row of ``dv/coverage/cover_exclusions.txt`` names no bin or names
+a bin that was hit. That file lists the bins that no stimulus can reach, each with its
+reason.
+
+The cover points are given in the following table.
 
 ====  ===================================================================================
 No.   Cover point
@@ -86,4 +158,23 @@ C9    Completion ring full, then drained by firmware
 C10   Ring wrap with a phase change
 C11   A linked candidate
 C12   Reset with reads outstanding and a write burst half sent
+C13   Every BP class, both converged rules, both unconverged rules, all-zero BP input
+C14   Each termination mode (G-matrix, CRC, both), with a resolved pass and a miss
+C15   Each BP input shift (0, 1 and 2) on a pass that iterates
+C16   The smallest and the largest BP scale (1 and 16) on a pass that iterates
+C17   A group of one, a group with followers, a fifth RNTI that starts a group
+C18   Cache hits found and not found, and a follower decoded alone for each cause
+C19   Per-member filtering that drops a found RNTI, at a leader and at a follower
+C20   Abort with followers, one completing from its leader and one aborted
+C21   BP expiry sent to SCL, SCL expiry retried and then failed, UCI expiry
+C22   Store and cache errors, corrected and uncorrectable, injected once and persistently
+C23   UCI with CRC6 and CRC11, one and two code blocks, with and without PC bits, odd E
+C24   UCI repetition, puncturing and shortening, and the largest E for one and two blocks
+C25   Corner cases of the requirements that the points above leave out
 ====  ===================================================================================
+
+C25 has four bins: a repetition-mode job whose sum at every circular-buffer position passes
++/-31 and ends saturated, a job whose last SCL path dies in the leaf that holds the first
+CRC bit in decoding order, an uncorrectable store error on a job with the next job of its
+ring already published, and a UCI job at N = 32. The other corner cases of the requirements
+are C4 and C8.

@@ -7,11 +7,11 @@ import cocotb
 import numpy as np
 
 from tb.bp_setup import CHOSEN, bp_fields, bp_outcome, chosen_registers
+from tb.engine_probes import EngineProbe
 from tb.env import TopTest, run
 from tb.jobs import Job
-from tb.probes import ReadWatch, WriteWatch
 from tmg_model import codecon, ratercv, scl_fixed
-from tmg_model.layout import BP_RESOLVED, ENGINE_SCL, REC_BYTES, RING_HP
+from tmg_model.layout import BP_RESOLVED, ENGINE_SCL, RING_HP
 
 TARGET_CYCLES = 1_200
 K = 164
@@ -42,47 +42,58 @@ def bp_miss_scl_found(jobs):
 
 
 class SclLatencyTop(TopTest):
-    """Latency of one N = 512, K = 164, L = 8 job at the ports, alone in the
-    block. The specification counts from the last LLR stored to the decision
-    entering the reorder buffer; neither point is seen at the ports, so the
-    test counts from the last R beat of the job's LLR buffer (before the last
-    LLR is stored) to the AW handshake of the job's record body (after the
-    decision), an upper bound of the specified figure. The same frame, one
-    that BP misses, runs with BP off and then with BP on."""
+    """SCL latency of N = 512, K = 164, L = 8 jobs alone in the block, from
+    the last LLR row written to the channel store to the SCL decision, seen
+    on the store's write port and the SCL result port inside the top. Three
+    frames run with BP off, and the frame that BP misses runs again with BP
+    on, whose figure includes the BP pass."""
 
-    max_cycles = 100_000
+    max_cycles = 150_000
 
     async def scenario(self):
         fw, jobs, env = self.fw, self.jobs, self.env
         await fw.setup(hp_size=8, np_size=4, cq_size=8)
         await chosen_registers(fw)
-        records = WriteWatch(env.monitor, fw.layout.cq_base, REC_BYTES * fw.cq_size)
+        probe = EngineProbe(env.dut)
         base = bp_miss_scl_found(jobs)
         with_bp = dataclasses.replace(base.desc, tag=jobs.next_tag(), **bp_fields())
-        figures = {}
-        for name, job in (("BP off", base),
-                          ("BP on", Job(desc=with_bp, llr=base.llr, payload=base.payload,
-                                        rnti=base.rnti, label=f"{base.label}, BP on"))):
+        runs = [("BP off", jobs.dci(K, E, log2n=LOG2N, list_log2=LIST_LOG2,
+                                    label="DCI N512 K164 L8 noise-free")),
+                ("BP off", jobs.dci(K, E, log2n=LOG2N, list_log2=LIST_LOG2, es_n0_db=0.0,
+                                    label="DCI N512 K164 L8 at 0 dB")),
+                ("BP off", base),
+                ("BP on", Job(desc=with_bp, llr=base.llr, payload=base.payload,
+                              rnti=base.rnti, label=f"{base.label}, BP on"))]
+        figures = {"BP off": [], "BP on": []}
+        for name, job in runs:
+            taken = len(probe.scl_jobs)
             await fw.submit(RING_HP, [job])
             record = job.notes["predicted"]
-            if record.engine != ENGINE_SCL or not record.found:
-                raise AssertionError(f"{job.label}: the model reports engine {record.engine}, "
-                                     f"found {record.found}")
-            watch = ReadWatch(env.monitor, job.desc.in_addr, E)
+            if record.engine != ENGINE_SCL:
+                raise AssertionError(f"{job.label}: the model reports engine {record.engine}")
             await fw.wait_records(50_000)
-            if watch.last_cycle is None:
-                raise AssertionError(f"{job.label}: no read of its LLR buffer seen")
-            first_write = records.first_aw_after(watch.last_cycle)
-            if first_write is None:
-                raise AssertionError(f"{job.label}: no record write after its last LLR beat")
-            figures[name] = first_write - watch.last_cycle
-            print(f"SCL latency top: {figures[name]} cycles ({name})", flush=True)
+            if len(probe.scl_jobs) != taken + 1:
+                raise AssertionError(f"{job.label}: {len(probe.scl_jobs) - taken} SCL jobs "
+                                     "accepted for one descriptor")
+            scl = probe.scl_jobs[-1]
+            stored = probe.last_store_write(scl.slot, scl.accepted)
+            if stored is None or scl.result is None:
+                raise AssertionError(f"{job.label}: store write {stored}, SCL result "
+                                     f"{scl.result} in slot {scl.slot}")
+            if name == "BP on" and not (probe.bp_jobs and stored < probe.bp_jobs[-1].accepted):
+                raise AssertionError(f"{job.label}: no BP pass seen after its last store row")
+            figure = scl.result - stored
+            figures[name].append(figure)
+            print(f"SCL latency top: {figure} cycles ({name}, {job.label}; SCL job to "
+                  f"decision {scl.result - scl.accepted})", flush=True)
         self.logger.info(f"BP pass of the BP-on job: {base.notes['bp_iters']} iterations")
         await env.finish()
-        if figures["BP off"] > TARGET_CYCLES:
-            raise AssertionError(f"{figures['BP off']} cycles from the last LLR beat to the "
-                                 f"record with BP off, above the {TARGET_CYCLES}-cycle target; "
-                                 "the bound includes the drain and the record writer")
+        worst = max(figures["BP off"])
+        print(f"SCL latency top: worst {worst} cycles with BP off (target {TARGET_CYCLES}), "
+              f"{figures['BP on'][0]} with BP on (information)", flush=True)
+        if worst > TARGET_CYCLES:
+            raise AssertionError(f"{worst} cycles from the last LLR stored to the SCL decision "
+                                 f"with BP off, above the {TARGET_CYCLES}-cycle target")
 
 
 @cocotb.test()
