@@ -22,8 +22,8 @@ class OccasionMemberRejected(TopTest):
     keeps 0x7777 in the union of position 1's group and position 7 starts a
     new group, and position 3 leads a group without a decode outcome, whose
     followers 4 and 5 decode alone. The expected records follow that rule,
-    each decode computed by the model with the RNTIs the rule gives. The
-    test runs first in its simulation, so the outcome cache holds no entry
+    each decode computed by the model with the RNTIs the rule gives, and
+    the block model's own prediction must equal them. The test runs first in its simulation, so the outcome cache holds no entry
     from an earlier test."""
 
     max_cycles = 200_000
@@ -75,12 +75,11 @@ class OccasionMemberRejected(TopTest):
         if found != {0, 4, 7} or group_b.found:
             raise AssertionError(f"the model decodes positions {sorted(found)}, the case needs "
                                  "0, 4 and 7")
-        differences = []
-        for position, entry in enumerate(entries):
-            if entry.record.same_fields(wanted[position]):
-                differences.append(position)
-            entry.record = wanted[position]
-        self.logger.info(f"the block model's own grouping differs at positions {differences}")
+        differences = [position for position, entry in enumerate(entries)
+                       if entry.record.same_fields(wanted[position])]
+        if differences:
+            raise AssertionError("the block model's grouping differs from the rule at positions "
+                                 f"{differences}")
         await fw.wait_records(100_000)
         await env.finish()
 

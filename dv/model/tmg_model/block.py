@@ -575,9 +575,9 @@ class BlockModel:
             latest = {}
             for member in members:
                 member_desc = fetched[member][3]
+                # The scan cannot know a member's visible count at its own
+                # fetch, so a member with OCC_START is grouped as if it passed
                 scan_check = checks.field_check(member_desc, ring, None)
-                if member != position and member_desc.occ_start:
-                    scan_check = checks.field_check(member_desc, ring, fetched[member][4])
                 if (scanned.get(member) != RESP_OKAY or scan_check != ST_OK
                         or member_desc.link or member_desc.type != TYPE_DCI):
                     continue
