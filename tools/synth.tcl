@@ -73,16 +73,36 @@ foreach folder $includes {
 foreach name $defines {
   lappend read_options -define $name
 }
+
+# SYNTH_PARAMETERS holds NAME=VALUE overrides of the top's parameters
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting $::env(SYNTH_PARAMETERS) {
+    lappend read_options -parameter $setting
+  }
+}
 read_rtl {*}$read_options $sources
 read_sdc $sdc
 
 # ===========================================================================
 # Build and write
 # ===========================================================================
-# Paths are built 5% longer than they are, as room for what layout adds
-# beyond the estimate. The reports time the plain constraints.
-set_timing_derate -late 1.05
-synthesize
+# SYNTH_STAGES names a folder for the inner stages that guide eqcheck
+set synthesize_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file delete -force $::env(SYNTH_STAGES)
+  lappend synthesize_options -stages $::env(SYNTH_STAGES)
+}
+
+# Paths are built longer than they are (SYNTH_LATE_DERATE, 1.05 unless
+# set), as room for what layout adds beyond the estimate. The synthesis
+# trades any spare time for area, so a larger derate is what keeps a margin
+# at the estimate. The reports time the plain constraints.
+set late_derate 1.05
+if {[info exists ::env(SYNTH_LATE_DERATE)] && $::env(SYNTH_LATE_DERATE) ne ""} {
+  set late_derate $::env(SYNTH_LATE_DERATE)
+}
+set_timing_derate -late $late_derate
+synthesize {*}$synthesize_options
 unset_timing_derate
 write_netlist $netlist_file
 

@@ -37,6 +37,10 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 # The first Liberty file sets the time unit, so macro libraries go last.
 # The script keeps every register in its written sense for equivalence.
 SYNTH_THREADS  ?= $(shell nproc)
+# Builds are made 10 % long: at 5 % the slack between registers of the top ended
+# within a few ps of zero, on either side, from one build to the next.
+SYNTH_LATE_DERATE ?= 1.10
+export SYNTH_LATE_DERATE
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(4) $(5) $(SYNTH_THREADS) \
             '$(SYNTH_DONT_USE)' $(3)
@@ -47,5 +51,11 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(4) $(5) $(SYNTH_THREADS) 
 # The router takes the flow's OpenROAD scripts as they are.
 LAYOUT_EXE := $(shell command -v laypnr)
 
-# $(call EQUIV_CMD,JOB_FILE)
-EQUIV_CMD = eqcheck --config $(1)
+# $(call EQUIV_CMD,TOP,FILELIST,NETLIST,STAGES,WORK_DIR,LIBERTY_FILES)
+# Proves NETLIST equal to the RTL of FILELIST (defines included), guided by
+# the synthesis stages, and writes WORK_DIR/result.txt. EQUIV_PARAMETERS
+# holds NAME=VALUE overrides of the top. Only exit 0 is a proof; 2 is no
+# answer within EQUIV_BUDGET_S seconds.
+EQUIV_BUDGET_S ?= 1800
+export EQUIV_BUDGET_S
+EQUIV_CMD = $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
