@@ -36,7 +36,7 @@ module tmg_bp_check (
   `include "tmg_defs.vh"
 
   localparam integer ITER_W = BP_ITER_W + 1;
-  localparam integer CHUNK_W = 4;
+  localparam integer CHUNK_W = LOG2N_MAX_DEC - 5;
   localparam integer COUNT_GROUP = 32;
   localparam integer COUNT_GROUPS = NMAX_DEC / COUNT_GROUP;
   localparam integer GROUP_COUNT_W = 6;

@@ -47,9 +47,16 @@ module tmg_bp_core_chk #(
   // ===========================================================================
   // 2n (ceil(N/256) + 3) cycles per iteration. The count starts at 0 in the
   // cycle after start_pulse and at 1 after iter_valid, so the first iteration
-  // may also spend the start cycle.
+  // may also spend the start cycle. A build with fewer elements takes
+  // ceil(N/(2 PES)) passes a stage, which is PASSES at the largest N.
   int unsigned budget_reg;
   int unsigned waited_reg;
+
+  function automatic int unsigned passes_of(int unsigned stages);
+    int unsigned passes;
+    passes = PASSES >> (LOG2N_MAX - stages);
+    return (passes > 1) ? passes : 1;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,7 +64,7 @@ module tmg_bp_core_chk #(
       waited_reg <= 0;
     end else begin
       if (start_pulse) begin
-        budget_reg <= 2 * int'(log2n) * (((int'(log2n) > 8) ? 2 : 1) + 3);
+        budget_reg <= 2 * int'(log2n) * (passes_of(int'(log2n)) + 3);
       end
       if (start_pulse) begin
         waited_reg <= 0;

@@ -27,7 +27,7 @@ module tmg_bp_crc (
 
   localparam integer CHUNK = 32;
   localparam integer CHUNKS = NMAX_DEC / CHUNK;
-  localparam integer CHUNK_W = 4;
+  localparam integer CHUNK_W = LOG2N_MAX_DEC - 5;
   localparam integer RANK_W = 6;
   localparam integer BASE_W = 9;
   localparam integer GROUP = 8;

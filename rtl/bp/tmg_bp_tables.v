@@ -24,6 +24,7 @@ module tmg_bp_tables (
 
   localparam integer ROWS = NMAX_DEC / ROW_LLRS;
   localparam integer ROW_GROUPS = ROWS / TBL_LANES;
+  localparam integer ROW_GROUP_W = LOG2N_MAX_DEC - 6;
   localparam integer ENTRY_GROUPS = INFO_MAX / TBL_LANES;
   localparam integer ENTRY_ADDR_W = 8;
   localparam integer ENTRY_TAG_W = 9;
@@ -53,7 +54,6 @@ module tmg_bp_tables (
   localparam [TBL_SEL_W-1:0] SEL_CONST = TBL_CONST[TBL_SEL_W-1:0];
   localparam [TBL_ADDR_W-1:0] ROW_GROUP_LIMIT = ROW_GROUPS[TBL_ADDR_W-1:0];
   localparam [TBL_ADDR_W-1:0] ENTRY_GROUP_LIMIT = ENTRY_GROUPS[TBL_ADDR_W-1:0];
-  localparam [GROUP_W-1:0] READ_LIMIT = ENTRY_GROUPS[GROUP_W-1:0];
 
   reg                               active_reg;
   reg                               next_written_reg;
@@ -65,6 +65,7 @@ module tmg_bp_tables (
   wire [     TBL_LANES*CRC24_W-1:0] lane_column;
   wire [ TBL_LANES*ENTRY_TAG_W-1:0] lane_tag;
   wire [TBL_LANES*ENTRY_ADDR_W-1:0] lane_entry;
+  wire [           ROW_GROUP_W-1:0] row_group;
 
   // ===========================================================================
   // Set control
@@ -96,6 +97,8 @@ module tmg_bp_tables (
   // ===========================================================================
   // Write lanes
   // ===========================================================================
+  assign row_group = tbl_addr[ROW_GROUP_W-1:0];
+
   // A parity entry is stored with the unit column of its own parity bit, so
   // the checker's XOR of all entries gives the syndrome directly.
   genvar lane;
@@ -144,7 +147,7 @@ module tmg_bp_tables (
       always @(posedge clk) begin
         for (write_lane = 0; write_lane < TBL_LANES; write_lane = write_lane + 1) begin
           if (selected && write_frozen) begin
-            frozen_mem[{tbl_addr[2:0], write_lane[1:0]}] <= lane_row[write_lane*ROW_LLRS+:ROW_LLRS];
+            frozen_mem[{row_group, write_lane[1:0]}] <= lane_row[write_lane*ROW_LLRS+:ROW_LLRS];
           end
           if (selected && write_info) begin
             column_mem[lane_entry[write_lane*ENTRY_ADDR_W+:ENTRY_ADDR_W]] <=
@@ -167,11 +170,22 @@ module tmg_bp_tables (
       assign constant_set[set*CRC24_W+:CRC24_W] = constant_reg;
 
       // Tag reads, groups past the table read as zero
+      // The read is an AND-OR over the stored groups, so no index can pass
+      // the end of the 164 entries, where a netlist would read any value.
       for (read = 0; read < TBL_LANES; read = read + 1) begin : g_read
-        wire [ENTRY_ADDR_W-1:0] address;
-        assign address = {tag_rd_group, read[1:0]};
-        assign tag_set[(set*TBL_LANES+read)*ENTRY_TAG_W+:ENTRY_TAG_W] =
-            (tag_rd_group < READ_LIMIT) ? tag_mem[address] : {ENTRY_TAG_W{1'b0}};
+        reg     [ENTRY_TAG_W-1:0] data;
+        integer                   group;
+
+        always @(*) begin
+          data = {ENTRY_TAG_W{1'b0}};
+          for (group = 0; group < ENTRY_GROUPS; group = group + 1) begin
+            if (tag_rd_group == group[GROUP_W-1:0]) begin
+              data = data | tag_mem[group*TBL_LANES+read];
+            end
+          end
+        end
+
+        assign tag_set[(set*TBL_LANES+read)*ENTRY_TAG_W+:ENTRY_TAG_W] = data;
       end
     end
   endgenerate

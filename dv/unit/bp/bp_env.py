@@ -5,6 +5,7 @@
 and checks every result and every iteration trace beat against the
 bit-exact BP model."""
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -31,6 +32,10 @@ ST_ERR_ECC = 0x30
 ST_ABORTED = 0x40
 JOB_DCI = codecon.JOB_DCI
 JOB_PBCH = codecon.JOB_PBCH
+
+# A reduced build of the engine decodes codes up to 2^BP_LOG2N_MAX only, so
+# its run draws random jobs in that range.
+LOG2N_MAX = int(os.environ.get("BP_LOG2N_MAX", "9"))
 
 
 def iteration_bound(log2n):
@@ -125,8 +130,13 @@ def dci_job(rng, K, E, settings, snr_db=None, rnti_count=None, rnti_slot=None,
 
 
 def random_dci_job(rng, settings, snr_db=None, K=None, E=None, name=""):
-    K = int(rng.integers(36, 165)) if K is None else K
-    E = int(rng.integers(K + 8, 3 * K + 200)) if E is None else E
+    fixed_K, fixed_E = K, E
+    while True:
+        K = int(rng.integers(36, 165)) if fixed_K is None else fixed_K
+        E = int(rng.integers(K + 8, 3 * K + 200)) if fixed_E is None else fixed_E
+        if select_n(K, E, 9) <= 1 << LOG2N_MAX:
+            break
+        assert fixed_K is None or fixed_E is None, f"K={K} E={E} is above N = {1 << LOG2N_MAX}"
     return dci_job(rng, K=K, E=E, settings=settings, snr_db=snr_db, name=name)
 
 

@@ -7,10 +7,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from bp_env import (JOB_DCI, JOB_PBCH, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, BpBench,
-                    check_cut_short, check_job, coverage, dci_job, iteration_bound, pbch_job,
-                    random_dci_job, random_settings, slot_job)
+from bp_env import (JOB_DCI, JOB_PBCH, LOG2N_MAX, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND,
+                    BpBench, check_cut_short, check_job, coverage, dci_job, iteration_bound,
+                    pbch_job, random_dci_job, random_settings, slot_job)
 from tmg_model import bp, bp_target, chains, channel, codecon, ratercv
+from tmg_model.construct import select_n
 from unit_harness import Watchdog
 
 # Cycle limits: 63 iterations at N = 512 take at most 5,670 cycles after the
@@ -466,19 +467,19 @@ SHAPES = [(30, 32), (32, 32), (25, 32), (36, 64), (50, 100), (40, 128), (80, 200
 
 @cocotb.test()
 async def test_sizes(dut):
-    """Every N from 32 to 512, noise-free and noisy."""
+    """Every N from 32 to 512 (to 2^BP_LOG2N_MAX), noise-free and noisy."""
     rng = np.random.default_rng(220)
     bench = BpBench(dut, rng)
     await bench.start()
     jobs = []
-    for K, E in SHAPES:
+    for K, E in [(K, E) for K, E in SHAPES if select_n(K, E, 9) <= 1 << LOG2N_MAX]:
         settings = random_settings(rng, iter_cap=12)
         jobs.append(dci_job(rng, K=K, E=E, settings=settings, name=f"K{K}E{E}"))
         jobs.append(dci_job(rng, K=K, E=E, settings=settings, snr_db=0.0, name=f"K{K}E{E}noisy"))
     watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
     failures = await run_jobs(dut, bench, jobs)
     watchdog.stop()
-    assert sorted({job.log2n for job in jobs}) == [5, 6, 7, 8, 9]
+    assert sorted({job.log2n for job in jobs}) == list(range(5, LOG2N_MAX + 1))
     assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
 
 
