@@ -5,6 +5,7 @@
 # DESIGN_NAME and NETLIST, the synthesized netlist of that top.
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+include $(SYN_DIR)/units.mk
 
 # ===========================================================================
 # Design
@@ -41,13 +42,7 @@ export MACRO_PLACE_HALO = 10 10
 # ===========================================================================
 # Floorplan and placement
 # ===========================================================================
-export CORE_UTILIZATION  ?= 45
-
-# The fakeram_256x128 macro is 84 um tall, so the store alone gets a core
-# spread wide enough to hold it.
-ifeq ($(DESIGN_NAME),tmg_llr_store)
-export CORE_UTILIZATION   = 20
-endif
+export CORE_UTILIZATION   = $(or $(UNIT_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60

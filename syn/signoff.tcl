@@ -15,10 +15,29 @@ foreach corner $::env(CORNERS) {
 }
 
 # ===========================================================================
+# Cells and area
+# ===========================================================================
+# Fill, tap and end cells are left out, as they hold no logic.
+set block [ord::get_db_block]
+set units [[$block getTech] getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($units * $units)}]
+}
+lappend figures "cells $cells"
+lappend figures [format "area %.1f" $area]
+
+# ===========================================================================
 # Signal nets without wires
 # ===========================================================================
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
