@@ -41,28 +41,32 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-long model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
 	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "test-long   the runs tagged long (dv/runs/README.rst), without the gate-level run"
 	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level"
 	@echo "occasion    48-candidate occasion cycles at the top level (target 61,440)"
 	@echo "bp-target   BP resolution share and iterations at the SCL BLER 1e-3 point"
 	@echo "bp-target-short  the same with fewer codewords (run by ci)"
+	@echo "far         false reports of DCI candidates of noise alone, CRC tests per candidate"
+	@echo "far-short   the same with fewer candidates (run by ci)"
 	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
 	@echo "bler-short  the same with fewer codewords (run by ci)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
 	@echo "formal      SymbiYosys proofs of dv/formal"
-	@echo "coverage    line and branch coverage of the unit runs, fails below 90 %"
+	@echo "coverage    line and branch coverage, fails below 90 %, and the cover points of make test"
+	@echo "cover-points  the cover points of the last make test alone"
 	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
 	@echo "pnr         layout of one top (PNR_TOP=...) from one configuration"
 	@echo "gate        the synthesized tmg_top from x: known outputs after reset, a short decode"
-	@echo "ci          lint test elab mutants-ci bler-short bp-target-short formal coverage"
+	@echo "ci          $(CI_STEPS), logs and times in $(CI_OUT)"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
 
 no-builds:
@@ -94,6 +98,9 @@ model-test:
 
 test: model-test
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude-tag long --summary build/runs/summary.json $(SELECT)
+
+test-long:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --tag long --exclude-tag gate --summary build/runs/long.json $(SELECT)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --record
@@ -130,6 +137,25 @@ bp-target:
 bp-target-short:
 	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short
 
+# DCI candidates of noise alone through BP and list-8 SCL with four RNTIs on
+# the bit-exact model: CRC tests per candidate and the bounds that they give.
+# The run fails on any reported DCI.
+FAR_OUT := $(CURDIR)/build/far
+
+# $(call far_run,ARGUMENTS,REPORT)
+far_run = cd dv/model && $(PYTHON) -m tmg_model.far $(1) > $(FAR_OUT)/$(2); status=$$?; \
+          cat $(FAR_OUT)/$(2); exit $$status
+
+.PHONY: far far-short
+
+far:
+	@mkdir -p $(FAR_OUT)
+	$(call far_run,--jobs $(JOBS),far.txt)
+
+far-short:
+	@mkdir -p $(FAR_OUT)
+	$(call far_run,--short,far_short.txt)
+
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
 # ---------------------------------------------------------------------------
@@ -154,7 +180,57 @@ bler-short:
 	$(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt)
 	$(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt)
 
-ci: lint test elab mutants-ci bler-short bp-target-short formal coverage
+# ---------------------------------------------------------------------------
+# CI
+# ---------------------------------------------------------------------------
+# Each step is a make call of its own, logged to build/ci/STEP.log and printed
+# when it ends. The steps without simulation start beside the test runs.
+# Mutants and coverage wait for them, because a kill and a cover point count
+# only for runs that pass on the unmodified tree. The table at the end gives
+# the result and wall time of every step, and ci fails if any step failed.
+CI_OUT   := build/ci
+CI_STEPS := lint test elab mutants-ci bler-short bp-target-short far-short formal coverage
+
+# Simulation jobs of each step, so that the steps that run together share the
+# cores.
+CI_JOBS_test       ?= $(JOBS)
+CI_JOBS_mutants-ci ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
+CI_JOBS_coverage   ?= $(shell echo $$(( $(JOBS) - ($(JOBS) + 2) / 3 )))
+
+ci:
+	@rm -rf $(CI_OUT)
+	@mkdir -p $(CI_OUT)
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(words $(CI_STEPS)) $(addprefix ci-step-,$(CI_STEPS)); \
+	total=$$(( $$(date +%s) - begin )); \
+	failed=0; \
+	{ printf '%-16s %-6s %8s\n' Step Result Seconds; \
+	  for step in $(CI_STEPS); do \
+	    code=missing; seconds=-; \
+	    [ -f $(CI_OUT)/$$step.status ] && read code seconds < $(CI_OUT)/$$step.status; \
+	    if [ "$$code" = 0 ]; then result=pass; else result=FAIL; failed=1; fi; \
+	    printf '%-16s %-6s %8s\n' $$step $$result $$seconds; \
+	  done; \
+	  printf '%-16s %-6s %8s\n' "make ci" $$([ $$failed -eq 0 ] && echo pass || echo FAIL) $$total; \
+	} > $(CI_OUT)/times.txt; \
+	cat $(CI_OUT)/times.txt; \
+	[ $$failed -eq 0 ] || { echo "ci: at least one step failed (logs in $(CI_OUT))" >&2; exit 1; }
+
+ci-step-mutants-ci ci-step-coverage: ci-step-test
+
+# Lint and elaboration write the same flattened lists, so they run in turn.
+ci-step-elab: ci-step-lint
+
+# The step's own status is kept in its status file, so that a failed step
+# never stops the others.
+ci-step-%:
+	@echo "ci: $* started at $$(date +%T)"
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory $* $(if $(CI_JOBS_$*),JOBS=$(CI_JOBS_$*)) > $(CI_OUT)/$*.log 2>&1; \
+	code=$$?; \
+	echo "$$code $$(( $$(date +%s) - begin ))" > $(CI_OUT)/$*.status; \
+	flock $(CI_OUT)/print.lock sh -c 'echo "==== $* ($$1, $$2 s) ===="; cat $(CI_OUT)/$*.log' sh \
+	  $$([ $$code -eq 0 ] && echo passed || echo FAILED) $$(( $$(date +%s) - begin ))
 
 # ---------------------------------------------------------------------------
 # Synthesis and layout
@@ -182,7 +258,18 @@ SYN_UNIT_TOPS   := $(foreach build,$(SYN_UNIT_BUILDS),$(firstword $(subst :, ,$(
 SYN_BUILDS      := $(TOP_BUILD) $(SYN_UNIT_BUILDS)
 syn_list_of      = $(lastword $(subst :, ,$(filter $(1):%,$(SYN_BUILDS))))
 
-.PHONY: synth synth-units pnr syn-libraries
+# Unit builds of the layout configuration: defines and parameters of the
+# reduced builds, extra source lists and the layout order. A unit is
+# synthesized with its defines wherever it is built alone.
+include syn/units.mk
+syn_defines     = $(addprefix +define+,$(UNIT_DEFINES_$(1)))
+syn_parameters  = $(UNIT_PARAMETERS_$(1))
+
+# The inner stages of synthesis guide the equivalence proof of a unit. The
+# whole top is proved unit by unit, so its build writes none.
+syn_stages      = $(if $(filter $(firstword $(subst :, ,$(TOP_BUILD))),$(1)),,$(abspath $(SYN)/$(1)/stages))
+
+.PHONY: synth synth-units pnr pnr-units syn-libraries
 
 synth: synth-$(firstword $(subst :, ,$(TOP_BUILD)))
 
@@ -199,13 +286,96 @@ synth-%: syn-libraries FORCE
 	@test -n "$(call syn_list_of,$*)" -a -f "$(call syn_list_of,$*)" || \
 	  { echo "error: no file list for $*" >&2; exit 1; }
 	@mkdir -p $(SYN)/$*
-	@$(call flatten,$(SYN)/$*/sources.f,$(call syn_list_of,$*) $(COMMON_LIST))
-	@echo "synthesis of $* into $(SYN)/$*"
-	@$(call SYNTH_CMD,$*,$(SYN)/$*/sources.f,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_SDC),$(SYN)/$*) \
+	@$(call flatten,$(SYN)/$*/sources.f,$(call syn_list_of,$*) $(UNIT_LISTS_$*) $(COMMON_LIST))
+	@for define in $(call syn_defines,$*); do echo $$define >> $(SYN)/$*/sources.f; done
+	@echo "synthesis of $* into $(SYN)/$* $(if $(UNIT_DEFINES_$*),($(UNIT_DEFINES_$*)))"
+	@SYNTH_STAGES=$(call syn_stages,$*) SYNTH_PARAMETERS="$(call syn_parameters,$*)" \
+	  $(call SYNTH_CMD,$*,$(SYN)/$*/sources.f,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_SDC),$(SYN)/$*) \
 	  > $(SYN)/$*/synth.log 2>&1 || \
 	  { grep -i 'error\|negative\|missing' $(SYN)/$*/synth.log >&2; \
 	    cat $(SYN)/$*/$*.summary.txt 2>/dev/null; exit 1; }
 	@cat $(SYN)/$*/$*.summary.txt
+
+# ---------------------------------------------------------------------------
+# Layout and equivalence
+# ---------------------------------------------------------------------------
+# make pnr lays out every unit of syn/units.mk in turn (make pnr-units), or
+# the one top named by PNR_TOP. Each layout runs the flow scripts of FLOW_HOME with
+# the router of tools/, checks the figures of syn/signoff.tcl at both
+# corners, and proves the routed netlist equal to the RTL of the same build.
+# A unit whose synthesis misses its estimate is still laid out, because the
+# routed timing decides. Every figure goes into summary.txt of the layout
+# folder, and make pnr-units collects them in build/syn/pnr/summary.rst.
+PNR_TOP     ?=
+PNR_ROOT    := $(SYN)/pnr
+PNR_CORNERS := WC BC
+PNR_CHECKED := $(foreach corner,$(PNR_CORNERS),setup_slack_$(corner) hold_slack_$(corner)) \
+               unrouted_nets router_violations
+pnr_signoff  = $(PNR_ROOT)/$(1)/reports/asap7/$(1)/base/signoff.txt
+pnr_routed   = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base/6_final.v
+pnr_build    = $(if $(UNIT_DEFINES_$(1))$(UNIT_PARAMETERS_$(1)),reduced ($(strip $(UNIT_DEFINES_$(1)) $(UNIT_PARAMETERS_$(1)))),whole)
+pnr_proof    = EQUIV_PARAMETERS="$(call syn_parameters,$(1))" \
+               $(call EQUIV_CMD,$(1),$(SYN)/$(1)/sources.f,$(call pnr_routed,$(1)),$(SYN)/$(1)/stages,\
+                 $(PNR_ROOT)/$(1)/equiv,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) > $(PNR_ROOT)/$(1)/equiv.out 2>&1
+pnr_flow     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
+               NETLIST=$(abspath $(SYN)/$(1)/$(1).v) \
+               WORK_HOME=$(abspath $(PNR_ROOT)/$(1)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS)
+
+pnr: $(if $(PNR_TOP),pnr-$(PNR_TOP),pnr-units)
+
+pnr-units:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) syn/pnr_summary.py $(PNR_ROOT) $(PNR_UNITS) > $(PNR_ROOT)/summary.rst; \
+	cat $(PNR_ROOT)/summary.rst; \
+	if [ -n "$$failed" ]; then echo "error: layout or proof failed for$$failed" >&2; exit 1; fi
+
+# Synthesis, layout, figures and proof run in that order, and every step is
+# recorded before a failure ends the target.
+pnr-%: syn-libraries FORCE
+	@rm -rf $(PNR_ROOT)/$*
+	@mkdir -p $(PNR_ROOT)/$*
+	@date +%s > $(PNR_ROOT)/$*/start.txt
+	@$(MAKE) --no-print-directory synth-$* > $(PNR_ROOT)/$*/synth.out 2>&1; \
+	  echo "synthesis_exit $$?" > $(PNR_ROOT)/$*/summary.txt
+	@grep -q "^missing *$$" $(SYN)/$*/$*.summary.txt 2>/dev/null || \
+	  { cat $(PNR_ROOT)/$*/synth.out >&2; echo "error: no netlist of $*" >&2; exit 1; }
+	@echo "layout of $* into $(PNR_ROOT)/$*"
+	@$(call pnr_flow,$*) finish > $(PNR_ROOT)/$*/flow.log 2>&1; \
+	  echo "flow_exit $$?" >> $(PNR_ROOT)/$*/summary.txt
+	@cat $(call pnr_signoff,$*) >> $(PNR_ROOT)/$*/summary.txt 2>/dev/null || true
+	@echo "proof of $* against its RTL"
+	@test -f $(call pnr_routed,$*) || { echo "error: no routed netlist of $*" >&2; false; } && \
+	  $(call pnr_proof,$*); \
+	  echo "equivalence_exit $$?" >> $(PNR_ROOT)/$*/summary.txt
+	@echo "wall_s $$(( $$(date +%s) - $$(cat $(PNR_ROOT)/$*/start.txt) ))" >> $(PNR_ROOT)/$*/summary.txt
+	@echo "build $(call pnr_build,$*)" >> $(PNR_ROOT)/$*/summary.txt
+	@cat $(PNR_ROOT)/$*/summary.txt
+	@awk -v needed="flow_exit $(PNR_CHECKED) equivalence_exit" \
+	  'BEGIN { count = split(needed, names, " ") } \
+	   { value[$$1] = $$2 } \
+	   END { for (item = 1; item <= count; item++) { \
+	           name = names[item]; \
+	           if (!(name in value)) { print "error: no figure " name > "/dev/stderr"; failed = 1 } \
+	           else if (name ~ /slack/ && value[name] < 0) { print "error: " name " is negative" > "/dev/stderr"; failed = 1 } \
+	           else if (name !~ /slack/ && value[name] != 0) { print "error: " name " is not zero" > "/dev/stderr"; failed = 1 } } \
+	         exit failed }' $(PNR_ROOT)/$*/summary.txt
+
+# The proof alone of a finished layout, which replaces its figure in
+# summary.txt and leaves the layout as it is.
+equiv-%: syn-libraries FORCE
+	@test -f $(call pnr_routed,$*) -a -f $(PNR_ROOT)/$*/summary.txt || \
+	  { echo "error: no finished layout of $*, run make pnr PNR_TOP=$*" >&2; exit 1; }
+	@echo "proof of $* against its RTL"
+	@$(call pnr_proof,$*); \
+	  code=$$?; \
+	  sed -i '/^equivalence_exit /d' $(PNR_ROOT)/$*/summary.txt; \
+	  echo "equivalence_exit $$code" >> $(PNR_ROOT)/$*/summary.txt; \
+	  cat $(PNR_ROOT)/$*/equiv/result.txt; \
+	  exit $$code
 
 # ---------------------------------------------------------------------------
 # Gate-level run
@@ -217,30 +387,3 @@ GATE_NETLIST := build/syn/tmg_top/tmg_top.v
 gate:
 	@test -f $(GATE_NETLIST) || { echo "error: no netlist $(GATE_NETLIST), run make synth" >&2; exit 1; }
 	SIM_RUN=$(GATE_RUN) $(PYTHON) dv/run_tests.py --summary build/runs/gate.json top_gate
-
-# Layout of one top (PNR_TOP, tmg_top by default) from its synthesized
-# netlist, with the flow scripts of FLOW_HOME and the router of tools/.
-PNR_TOP     ?= tmg_top
-PNR_DIR      = $(SYN)/pnr/$(PNR_TOP)
-PNR_CORNERS := WC BC
-PNR_SIGNOFF  = $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/signoff.txt
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-           DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
-           NETLIST=$(abspath $(SYN)/$(PNR_TOP)/$(PNR_TOP).v) \
-           WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS)
-
-pnr: synth-$(PNR_TOP)
-	@rm -rf $(PNR_DIR)
-	@mkdir -p $(PNR_DIR)
-	@echo "layout of $(PNR_TOP) into $(PNR_DIR)"
-	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log >&2; exit 1; }
-	@cat $(PNR_SIGNOFF)
-	@awk -v needed="$(foreach corner,$(PNR_CORNERS),setup_slack_$(corner) hold_slack_$(corner)) unrouted_nets router_violations" \
-	  'BEGIN { count = split(needed, names, " ") } \
-	   { value[$$1] = $$2 } \
-	   END { for (item = 1; item <= count; item++) { \
-	           name = names[item]; \
-	           if (!(name in value)) { print "error: no figure " name > "/dev/stderr"; failed = 1 } \
-	           else if (name ~ /slack/ && value[name] < 0) { print "error: " name " is negative" > "/dev/stderr"; failed = 1 } \
-	           else if (name !~ /slack/ && value[name] != 0) { print "error: " name " is not zero" > "/dev/stderr"; failed = 1 } } \
-	         exit failed }' $(PNR_SIGNOFF)

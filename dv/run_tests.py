@@ -6,8 +6,10 @@
 import argparse
 import ast
 import concurrent.futures
+import hashlib
 import json
 import os
+import queue
 import shlex
 import shutil
 import signal
@@ -38,6 +40,7 @@ OPTIONAL_KEYS = {
 }
 GROUPS = ("unit", "top")
 DEFAULT_TIMEOUT = 900
+DEFAULT_BUILD_TIMEOUT = 3600
 
 
 class RunError(Exception):
@@ -282,8 +285,8 @@ def read_results(path):
     return passed, failed, skipped
 
 
-def execute(run, root, out_dir, hook, build_jobs):
-    result = {
+def new_result(run, run_dir):
+    return {
         "name": run["name"],
         "known_issue": run["known_issue"],
         "status": "error",
@@ -293,26 +296,20 @@ def execute(run, root, out_dir, hook, build_jobs):
         "skipped": 0,
         "failed_tests": [],
         "seconds": 0.0,
+        "log": str(run_dir / "run.log"),
     }
-    run_dir = out_dir / run["name"]
-    result["log"] = str(run_dir / "run.log")
-    start = time.monotonic()
-    try:
-        expected = expected_tests(run, root)
-        if expected < 1:
-            raise RunError("test module holds no test")
-        if run_dir.exists():
-            shutil.rmtree(run_dir)
-        run_dir.mkdir(parents=True)
-        filelist = run_dir / "sources.f"
-        filelist.write_text(
-            flatten(root, run["filelists"], run["incdirs"], run["defines"], run["sources"])
-        )
-    except (RunError, OSError, SyntaxError) as error:
-        result["detail"] = str(error)
-        result["failed"] = 1
-        return result
 
+
+def prepare(run, root):
+    """Returns the expected test count and the flat file list of a run."""
+    expected = expected_tests(run, root)
+    if expected < 1:
+        raise RunError("test module holds no test")
+    filelist = flatten(root, run["filelists"], run["incdirs"], run["defines"], run["sources"])
+    return expected, filelist
+
+
+def hook_environment(run, root, filelist, build_jobs):
     environment = dict(os.environ)
     environment.update(run["env"])
     python_path = [str((root / directory).resolve()) for directory in run["python_path"]]
@@ -322,7 +319,6 @@ def execute(run, root, out_dir, hook, build_jobs):
         {
             "PYTHONPATH": os.pathsep.join(python_path),
             "PYTHONDONTWRITEBYTECODE": "1",
-            "RUN_DIR": str(run_dir),
             "RUN_FILELIST": str(filelist),
             "RUN_TOPLEVEL": run["toplevel"],
             "RUN_TEST_MODULES": ",".join(run["test_modules"]),
@@ -334,11 +330,16 @@ def execute(run, root, out_dir, hook, build_jobs):
             "RUN_BUILD_JOBS": str(build_jobs),
         }
     )
+    return environment
 
-    with open(run_dir / "run.log", "w") as log:
+
+def start_hook(command, folder, environment, log_path, timeout):
+    """Runs a hook in its own process group. Returns its exit code, or None
+    when the wall-clock limit ended it."""
+    with open(log_path, "w") as log:
         process = subprocess.Popen(
-            hook,
-            cwd=run_dir,
+            command,
+            cwd=folder,
             env=environment,
             stdin=subprocess.DEVNULL,
             stdout=log,
@@ -346,11 +347,36 @@ def execute(run, root, out_dir, hook, build_jobs):
             start_new_session=True,
         )
         try:
-            return_code = process.wait(timeout=run["timeout"])
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return_code = None
+            return None
+
+
+def execute(run, root, out_dir, hook, build_jobs, prepared=None, model=None):
+    run_dir = out_dir / run["name"]
+    result = new_result(run, run_dir)
+    start = time.monotonic()
+    try:
+        expected, filelist_text = prepared or prepare(run, root)
+        if run_dir.exists():
+            shutil.rmtree(run_dir)
+        run_dir.mkdir(parents=True)
+        filelist = run_dir / "sources.f"
+        filelist.write_text(filelist_text)
+    except (RunError, OSError, SyntaxError) as error:
+        result["detail"] = str(error)
+        result["failed"] = 1
+        return result
+
+    environment = hook_environment(run, root, filelist, build_jobs)
+    environment["RUN_DIR"] = str(run_dir)
+    command = list(hook)
+    if model is not None:
+        environment["RUN_MODEL_DIR"] = str(model["dir"])
+        command.append("run")
+    return_code = start_hook(command, run_dir, environment, run_dir / "run.log", run["timeout"])
     result["seconds"] = time.monotonic() - start
 
     results_file = run_dir / "results.xml"
@@ -391,6 +417,131 @@ def execute(run, root, out_dir, hook, build_jobs):
     if result["status"] != "passed":
         result["failed"] = max(result["failed"], 1)
     return result
+
+
+# ---------------------------------------------------------------------------
+# Shared models
+# ---------------------------------------------------------------------------
+# Runs with the same top, flat file list and parameters share one model on the
+# coverage hook. Seeds, test modules, plusargs, random start state and
+# environment are all read when the model starts, so they may differ.
+
+
+def model_name(run, filelist_text):
+    text = "\n".join(
+        [run["toplevel"], filelist_text] + [f"{k}={v}" for k, v in sorted(run["parameters"].items())]
+    )
+    return f"{run['toplevel']}_{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+
+def source_size(model):
+    total = 0
+    for line in model["filelist"].splitlines():
+        if not line.startswith("+"):
+            total += Path(line).stat().st_size
+    return total
+
+
+def build_model(model, root, hook, build_jobs, timeout):
+    """Builds one shared model. Returns None, or the reason it failed."""
+    folder = model["dir"]
+    start = time.monotonic()
+    try:
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        filelist = folder / "sources.f"
+        filelist.write_text(model["filelist"])
+    except OSError as error:
+        return str(error)
+    environment = hook_environment(model["runs"][0], root, filelist, build_jobs)
+    environment["RUN_MODEL_DIR"] = str(folder)
+    return_code = start_hook(hook + ["build"], folder, environment, folder / "build.log", timeout)
+    model["seconds"] = time.monotonic() - start
+    if return_code is None:
+        return f"model build stopped at its wall-clock limit of {timeout} s (log {folder / 'build.log'})"
+    if return_code != 0:
+        return f"model build failed with exit code {return_code} (log {folder / 'build.log'})"
+    return None
+
+
+def failed_build(run, run_dir, prepared, reason):
+    result = new_result(run, run_dir)
+    result["status"] = "build"
+    result["detail"] = reason
+    result["failed"] = prepared[0]
+    return result
+
+
+def schedule(chosen, root, out_dir, hook, jobs, shared, model_root, build_timeout):
+    """Runs every chosen run and puts each result into the returned queue.
+
+    Without shared models each run is one call of the hook. With them each
+    model is built once and its runs start when it is ready. Longer runs
+    (by their wall-clock limit) start first.
+    """
+    results = queue.Queue()
+    cpus = os.cpu_count() or 1
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
+    ordered = sorted(chosen, key=lambda run: (-run["timeout"], run["name"]))
+
+    def guarded(function, run, *arguments, **keywords):
+        try:
+            results.put(function(run, *arguments, **keywords))
+        except Exception as error:  # a runner fault must still fail the run
+            result = new_result(run, out_dir / run["name"])
+            result["detail"] = f"runner fault: {error!r}"
+            result["failed"] = 1
+            results.put(result)
+
+    if not shared:
+        for run in ordered:
+            pool.submit(guarded, execute, run, root, out_dir, hook, max(1, cpus // jobs))
+        return pool, results
+
+    models = {}
+    for run in ordered:
+        try:
+            prepared = prepare(run, root)
+        except (RunError, OSError, SyntaxError) as error:
+            result = new_result(run, out_dir / run["name"])
+            result["detail"] = str(error)
+            result["failed"] = 1
+            results.put(result)
+            continue
+        name = model_name(run, prepared[1])
+        model = models.setdefault(
+            name, {"dir": model_root / name, "filelist": prepared[1], "runs": [], "prepared": {}}
+        )
+        model["runs"].append(run)
+        model["prepared"][run["name"]] = prepared
+
+    def when_built(model, future):
+        try:
+            reason = future.result()
+        except Exception as error:  # a runner fault fails every run of the model
+            reason = f"runner fault in the model build: {error!r}"
+        state = "FAILED" if reason else "built"
+        print(f"model {model['dir'].name} {state} in {model.get('seconds', 0.0):.1f} s "
+              f"for {len(model['runs'])} runs", flush=True)
+        for run in model["runs"]:
+            prepared = model["prepared"][run["name"]]
+            if reason:
+                results.put(failed_build(run, out_dir / run["name"], prepared, reason))
+            else:
+                pool.submit(
+                    guarded, execute, run, root, out_dir, hook, 1, prepared=prepared, model=model
+                )
+
+    # The largest model starts first and compiles with as many jobs as the
+    # runner has, because the top's model takes minutes. The others compile
+    # with one job each beside it.
+    by_size = sorted(models.values(), key=lambda model: (-source_size(model), str(model["dir"])))
+    for index, model in enumerate(by_size):
+        build_jobs = jobs if index == 0 else 1
+        future = pool.submit(build_model, model, root, hook, build_jobs, build_timeout)
+        future.add_done_callback(lambda done, model=model: when_built(model, done))
+    return pool, results
 
 
 # ---------------------------------------------------------------------------
@@ -447,6 +598,12 @@ def main():
     parser.add_argument("--exclude-tag", action="append", default=[], help="runs without this tag")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--coverage", action="store_true", help="use the coverage hook")
+    parser.add_argument(
+        "--models", type=Path, help="shared coverage models (default: the folder models beside --out)"
+    )
+    parser.add_argument(
+        "--build-timeout", type=int, default=DEFAULT_BUILD_TIMEOUT, help="wall-clock limit of a model build"
+    )
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--out", type=Path, help="run folder (default ROOT/build/runs)")
     parser.add_argument("--summary", type=Path, help="write the results as JSON")
@@ -485,18 +642,20 @@ def main():
         return 2
     hook = shlex.split(hook)
     out_dir = (args.out or root / "build" / "runs").resolve()
+    model_root = (args.models or out_dir.parent / "models").resolve()
     jobs = max(1, min(args.jobs, len(chosen)))
-    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
 
+    pool, pending = schedule(
+        chosen, root, out_dir, hook, jobs, args.coverage, model_root, args.build_timeout
+    )
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [
-            pool.submit(execute, run, root, out_dir, hook, build_jobs) for run in chosen
-        ]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
+    try:
+        for _ in chosen:
+            result = pending.get()
             report(result)
             results.append(result)
+    finally:
+        pool.shutdown(wait=True, cancel_futures=True)
     results.sort(key=lambda item: item["name"])
 
     if args.summary:

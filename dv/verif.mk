@@ -2,20 +2,24 @@
 # verif.mk : formal proofs and line and branch coverage
 # ---------------------------------------------------------------------------
 
-.PHONY: formal coverage
+.PHONY: formal coverage cover-points
 
 # ---------------------------------------------------------------------------
 # Formal proofs
 # ---------------------------------------------------------------------------
 # Every folder of dv/formal holds one SymbiYosys job, <folder>/<folder>.sby.
-# Each task of it runs in build/formal/<folder>/<task>, and a job without
-# tasks runs as the task "default". A task passes only
+# Each default task of it runs in build/formal/<folder>/<task>, FORMAL_JOBS
+# tasks at a time, and a job without tasks runs as the task "default". A task
+# left out of the defaults runs only by name. A task passes only
 # when SymbiYosys exits 0 and its status file starts with PASS, so a failed,
 # undecided, errored or timed-out task fails the target, as does a folder
-# without its job file.
+# without its job file or with an unreadable task list.
 FORMAL_OUT     := build/formal
 FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS    ?= 3
 FORMAL_NAMES    = $(notdir $(patsubst %/,%,$(wildcard dv/formal/*/)))
+
+.PHONY: formal-tasks
 
 # One task of one job, with name and task set by the caller. The shell code
 # prints the task line and ends in the task's pass or fail status.
@@ -44,50 +48,69 @@ formal_task = \
            esac ;; \
     *)     scope="mode $${mode:-unknown}" ;; \
   esac; \
-  printf 'formal  %-12s %-8s %-8s %-28s %6d s\n' $$name $$task $$result "$$scope" $$seconds; \
+  printf 'formal  %-12s %-12s %-8s %-28s %6d s\n' $$name $$task $$result "$$scope" $$seconds \
+    | tee $(FORMAL_OUT)/$$name/$$task.result; \
   [ $$code -eq 0 ] && [ "$$result" = PASS ]
 
 formal:
 	@command -v sby > /dev/null || { echo "error: sby is not installed" >&2; exit 1; }
 	@command -v yosys > /dev/null || { echo "error: yosys is not installed" >&2; exit 1; }
 	@[ -n "$(FORMAL_NAMES)" ] || { echo "error: no proof folder under dv/formal" >&2; exit 1; }
-	@failed=0; \
+	@rm -rf $(FORMAL_OUT)
+	@mkdir -p $(FORMAL_OUT)
+	@begin=$$(date +%s); failed=0; pairs=; \
 	for name in $(FORMAL_NAMES); do \
 	  if [ ! -f dv/formal/$$name/$$name.sby ]; then \
-	    printf 'formal  %-12s %-8s %-8s %s\n' $$name - MISSING "no $$name.sby"; failed=1; continue; \
+	    printf 'formal  %-12s %-12s %-8s %s\n' $$name - MISSING "no $$name.sby"; failed=1; continue; \
 	  fi; \
-	  tasks=$$(cd dv/formal/$$name && sby --dumptasks $$name.sby) || { \
-	    printf 'formal  %-12s %-8s %-8s %s\n' $$name - ERROR "task list unreadable"; failed=1; continue; }; \
-	  for task in $${tasks:-default}; do \
-	    ( $(formal_task) ) || failed=1; \
-	  done; \
+	  tasks=$$(cd dv/formal/$$name && sby --dumpdefaults $$name.sby) || { \
+	    printf 'formal  %-12s %-12s %-8s %s\n' $$name - ERROR "task list unreadable"; failed=1; continue; }; \
+	  for task in $${tasks:-default}; do pairs="$$pairs formal-task/$$name/$$task"; done; \
 	done; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-tasks FORMAL_PAIRS="$$pairs" || failed=1; \
+	echo "formal: $$(( $$(date +%s) - begin )) s with $(FORMAL_JOBS) jobs"; \
 	[ $$failed -eq 0 ] || { echo "formal: at least one task did not pass (logs in $(FORMAL_OUT))" >&2; exit 1; }
+
+formal-tasks: $(FORMAL_PAIRS)
+
+formal-task/%:
+	@name=$(word 1,$(subst /, ,$*)); task=$(word 2,$(subst /, ,$*)); $(formal_task)
 
 # ---------------------------------------------------------------------------
 # Coverage
 # ---------------------------------------------------------------------------
-# The runs of COV_SELECT run on the coverage hook, COV_JOBS at a time, and the
-# data of the passing ones is merged. Line and branch figures are given for
-# the RTL under rtl/, without the bound checkers and their binds, per unit
-# folder and in total, less the points of dv/coverage/exclusions.txt, each
-# of which carries its reason. The target fails when a run fails, when lines
+# The unit runs of COV_SELECT and the top-level runs of COV_TOP_RUNS run on the
+# coverage hook, COV_JOBS at a time, and the data of the passing ones is
+# merged. Runs with the same top, file list and parameters share one model.
+# The instance path is taken out of every point before the merge, so that a
+# unit's point counts once whether its unit run or a top-level run took it.
+# Line and branch figures are given for the RTL under rtl/, without the bound
+# checkers and their binds, per unit folder and in total, less the points of
+# dv/coverage/exclusions.txt, each of which carries its reason. The cover
+# points are merged from the top-level runs of the last make test, every run
+# of group top not tagged long. The target fails when a run fails, when lines
 # or branches are below COV_TARGET, when an exclusion no longer matches its
-# line, or when an RTL file is in no passing run.
+# line, when an RTL file is in no passing run, or when a cover point run, its
+# file or the merge script is missing or a point not excluded is unhit.
 COV_OUT        := build/coverage
 COV_TARGET     := 90
 COV_SELECT     ?= --group unit --exclude-tag long
+COV_TOP_RUNS   ?= top_random_s1 top_occasion top_uci
 COV_JOBS       ?= $(JOBS)
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_POINTS     := dv/coverage/cover_points.py
+TEST_OUT       := build/runs
 
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "error: verilator_coverage is not installed" >&2; exit 1; }
 	@[ -f $(COV_EXCLUSIONS) ] || { echo "error: no exclusion file $(COV_EXCLUSIONS)" >&2; exit 1; }
 	@rm -rf $(COV_OUT)
 	@mkdir -p $(COV_OUT)
+	@$(PYTHON) dv/run_tests.py --list $(COV_SELECT) > $(COV_OUT)/selected.txt
 	@begin=$$(date +%s); \
-	$(PYTHON) dv/run_tests.py --coverage -j $(COV_JOBS) $(COV_SELECT) \
-	  --out $(COV_OUT)/runs --summary $(COV_OUT)/summary.json; \
+	$(PYTHON) dv/run_tests.py --coverage -j $(COV_JOBS) \
+	  $$(awk '{ print $$1 }' $(COV_OUT)/selected.txt) $(COV_TOP_RUNS) \
+	  --out $(COV_OUT)/runs --models $(COV_OUT)/models --summary $(COV_OUT)/summary.json; \
 	echo $$? > $(COV_OUT)/runs.status; \
 	echo "coverage runs took $$(( $$(date +%s) - begin )) s with $(COV_JOBS) jobs"
 	@[ -s $(COV_OUT)/summary.json ] || { echo "error: the runner wrote no summary" >&2; exit 1; }
@@ -105,8 +128,12 @@ coverage:
 	  [ -s $(COV_OUT)/runs/$$run/coverage.dat ] || { echo "error: run $$run wrote no coverage data" >&2; missing=1; }; \
 	done; [ $$missing -eq 0 ]
 	@[ -s $(COV_OUT)/passed.txt ] || { echo "error: no run passed, so there is no coverage data" >&2; exit 1; }
+	@mkdir -p $(COV_OUT)/points
+	@for run in $$(cat $(COV_OUT)/passed.txt); do \
+	  sed 's/\x01h\x02[^\x01\x27]*//' $(COV_OUT)/runs/$$run/coverage.dat > $(COV_OUT)/points/$$run.dat; \
+	done
 	@verilator_coverage --write $(COV_OUT)/merged.dat \
-	  $$(sed 's|.*|$(COV_OUT)/runs/&/coverage.dat|' $(COV_OUT)/passed.txt)
+	  $$(sed 's|.*|$(COV_OUT)/points/&.dat|' $(COV_OUT)/passed.txt)
 	@verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat
 	@verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all $(COV_OUT)/merged.dat \
 	  > $(COV_OUT)/annotate.log
@@ -120,7 +147,50 @@ coverage:
 	@cat $(COV_OUT)/not_merged.txt >> $(COV_OUT)/summary.txt
 	@cat $(COV_OUT)/summary.txt
 	@echo "annotated sources in $(COV_OUT)/annotated"
+	@( $(cover_points) ); echo $$? > $(COV_OUT)/points.status
 	@runs=$$(cat $(COV_OUT)/runs.status); figures=$$(cat $(COV_OUT)/figures.status); \
+	points=$$(cat $(COV_OUT)/points.status); \
 	[ "$$runs" -eq 0 ] || echo "coverage: at least one run failed on the coverage hook" >&2; \
 	[ "$$figures" -eq 0 ] || echo "coverage: the figures fail (see above)" >&2; \
-	[ "$$runs" -eq 0 ] && [ "$$figures" -eq 0 ]
+	[ "$$points" -eq 0 ] || echo "coverage: the cover points fail (see above)" >&2; \
+	[ "$$runs" -eq 0 ] && [ "$$figures" -eq 0 ] && [ "$$points" -eq 0 ]
+
+cover-points:
+	@mkdir -p $(COV_OUT)
+	@$(cover_points)
+
+# Cover points
+# Every top-level run of make test must have passed there, as listed in its
+# summary, and have its folder. A known issue that failed is left out and
+# printed. The merge script fails on a missing or unreadable point file and
+# on a point that is neither hit nor excluded.
+cover_points = \
+  status=0; \
+  [ -f $(COV_POINTS) ] || { echo "error: no cover point script $(COV_POINTS)" >&2; exit 1; }; \
+  [ -s $(TEST_OUT)/summary.json ] || { echo "error: no summary $(TEST_OUT)/summary.json, run make test" >&2; exit 1; }; \
+  $(PYTHON) dv/run_tests.py --list --group top --exclude-tag long | awk '{ print $$1 }' \
+    > $(COV_OUT)/point_runs.txt || exit 1; \
+  [ -s $(COV_OUT)/point_runs.txt ] || { echo "error: no top-level run" >&2; exit 1; }; \
+  $(PYTHON) -c 'import json, sys; \
+    last = {run["name"]: run for run in json.load(open(sys.argv[1]))}; \
+    names = open(sys.argv[2]).read().split(); \
+    state = {name: last[name]["status"] if name in last else "absent" for name in names}; \
+    known = {name for name in names if state[name] not in ("passed", "absent") and last[name]["known_issue"]}; \
+    problems = [name + " is not in the last make test" for name in names if state[name] == "absent"]; \
+    problems += [name + " did not pass in the last make test" for name in names \
+                 if state[name] not in ("passed", "absent") and name not in known]; \
+    [print("cover points: run", name, "left out, a known issue that failed", file=sys.stderr) for name in sorted(known)]; \
+    [print("error: cover point run", text, file=sys.stderr) for text in problems]; \
+    [print(name) for name in names if name not in known]; \
+    sys.exit(1 if problems else 0)' $(TEST_OUT)/summary.json $(COV_OUT)/point_runs.txt \
+    > $(COV_OUT)/point_merged.txt || status=1; \
+  folders=; \
+  for run in $$(cat $(COV_OUT)/point_merged.txt); do \
+    if [ -d $(TEST_OUT)/$$run ]; then folders="$$folders $(TEST_OUT)/$$run"; \
+    else echo "error: no run folder $(TEST_OUT)/$$run" >&2; status=1; fi; \
+  done; \
+  if [ -n "$$folders" ]; then \
+    $(PYTHON) $(COV_POINTS) --report $(COV_OUT)/cover_points.txt $$folders || status=1; \
+    echo "cover point report in $(COV_OUT)/cover_points.txt"; \
+  else status=1; fi; \
+  exit $$status

@@ -145,11 +145,17 @@ def main():
     if not os.environ.get("SIM_RUN"):
         sys.exit("error: SIM_RUN is not set; run through make")
 
+    # Mutants of the longer runs start first, so that the pool ends together.
+    def length(row):
+        run = runs.get(row["run"])
+        return -(run["timeout"] if run else 0)
+
     OUT.mkdir(parents=True, exist_ok=True)
     jobs = max(1, min(args.jobs, len(selected)))
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(judge, row, runs, 1): row for row in selected}
+        ordered = sorted(selected, key=lambda row: (length(row), row["id"]))
+        futures = {pool.submit(judge, row, runs, 1): row for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, detail = future.result()

@@ -15,10 +15,13 @@ run is described by one YAML file in this folder, named after the run.
 ``build/runs/<name>/``, starts the simulator through the hook that
 ``tools/tools.mk`` exports, and reads the cocotb results file.
 
-``make test`` runs every run that is not tagged ``long``. A narrower selection
-is passed in ``SELECT``, for example ``make test SELECT="--group unit"``,
-``make test SELECT="--tag fifo"`` or ``make test SELECT="fifo_basic"``.
-``python3 dv/run_tests.py --list`` prints the runs.
+``make test`` runs every run that is not tagged ``long``, and
+``make test-long`` runs those that are, except the gate-level run. A narrower
+selection is passed in ``SELECT``, for example
+``make test SELECT="--group unit"``, ``make test SELECT="--tag fifo"`` or
+``make test SELECT="fifo_basic"``. ``python3 dv/run_tests.py --list`` prints
+the runs. Runs start in the order of their ``timeout``, longest first, so
+that the last runs to end are short ones.
 
 2. Keys
 =======
@@ -90,6 +93,7 @@ Status         Cause
 ``count``      Fewer or more tests reported than the module holds
 ``crash``      The simulator exited with an error although every test passed
 ``no-results`` No results file (a build error or a crash)
+``build``      The shared coverage model did not build (coverage only)
 ``timeout``    The wall-clock limit was reached
 ``error``      The run file or a file list could not be read
 ============== ===============================================================
@@ -105,3 +109,35 @@ A run with a ``known_issue`` reason is run like any other. Its failure is
 printed with the reason and counted on a separate line, and it does not fail
 ``make test``. A run that keeps failing stays in the suite with its reason.
 When it passes again, the runner says so and the key is removed.
+
+5. Long runs
+============
+
+A run is tagged ``long`` when it takes too long for CI, or when it only
+repeats the checks of a run that ``make test`` keeps, at greater length or on
+another seed. The table below lists these runs.
+
+========================== ========================= ==============================================
+Run                        Checks kept in make test  Reason
+========================== ========================= ==============================================
+``scl_latency``            ``scl``                   Same test (``test_latency``) and seed as
+                                                     ``scl``. ``make scl-latency`` runs it by name
+``top_random_long``        ``top_random_s1``         400 random jobs in place of 40
+``top_random_abort_long``  ``top_random_abort``      200 random jobs in place of 40
+``top_occasion_target_s2`` ``top_occasion_target``   Second seed of the occasion target
+``top_occasion_target_s3`` ``top_occasion_target``   Third seed of the occasion target
+``top_seq_wrap``           none                      More than 65,536 records take about an hour
+``top_gate``               none                      Synthesized netlist, run by ``make gate``
+========================== ========================= ==============================================
+
+6. Shared coverage models
+=========================
+
+On the coverage hook (``--coverage``), runs with the same top, flat file
+list (defines included) and parameters share one model, which is built once
+in ``build/coverage/models/`` and started by each run. Seeds, test modules,
+plusargs, the random start state and the environment are read when the
+model starts, so they may differ between the runs of one model. A model
+build has its own wall-clock limit (``--build-timeout``, 3,600 s), and each
+run keeps its ``timeout`` for the simulation alone. When a model does not
+build, every run of it ends with the status ``build``.

@@ -64,10 +64,15 @@ It runs `make lint` (Verilator `-Wall` and slang), `make test` (the model's
 self-checks, then every unit and top-level test run of `dv/runs/` not tagged
 `long`), `make elab` (the synthesis tool's lint), `make mutants-ci` (every
 mutant of the table), `make bler-short`, `make bp-target-short`,
-`make formal` and `make coverage`. `make help` lists the other targets. The
-simulator, synthesis, layout and equivalence tools are called only from
-`tools/`; `tools/README.rst` gives their versions and the tool that runs each
-step. `.ci/run` installs the Python packages and runs `make ci`.
+`make formal` and `make coverage` (line and branch coverage of the unit runs
+and three top-level runs, and the cover points of the top-level runs of
+`make test`). The steps run side by side where they can, and mutants and
+coverage start after the test runs. Each step's log and wall time are kept
+in `build/ci/`. `make test-long` runs the runs tagged `long`, and `make help`
+lists the other targets. The simulator, synthesis, layout and equivalence
+tools are called only from `tools/`; `tools/README.rst` gives their versions
+and the tool that runs each step. `.ci/run` installs the Python packages and
+runs `make ci`.
 
 ## Results
 
