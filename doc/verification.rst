@@ -24,61 +24,79 @@ simulation. Every test has a cycle watchdog and runs on a fixed seed.
 The planned tests are listed in the following table, with the run that holds each. The
 README states which of them pass in the current build.
 
-====  ============================================  ==================  =========================
-No.   Test                                          Run                 Checks
-====  ============================================  ==================  =========================
-T1    SECDED: every single and double error          ``common_*``        Correction and detection
-T2    FIFO and RAM wrappers, random traffic          ``common_*``        Data, flags, checker
-T3    Sorter: random, ties, saturated, invalid       ``sorter``          L smallest, order, ties
-T4    CRC calculator and final check                 ``crc``             py3gpp's CRC
-T5    DMA: unaligned, 4 KB, errors, backpressure,    ``dma``             Data, bursts, priority,
-      reset in mid-traffic                                               outstanding reads
-T6    Registers, field checks, records, abort,       ``front``           Interface sections 3 to 6
+====  ============================================  ====================  =========================
+No.   Test                                          Run                   Checks
+====  ============================================  ====================  =========================
+T1    SECDED: every single and double error          ``common_*``          Correction and detection
+T2    FIFO and RAM wrappers, random traffic          ``common_*``          Data, flags, checker
+T3    Sorter: random, ties, saturated, invalid       ``sorter``            L smallest, order, ties
+T4    CRC calculator and final check                 ``crc``               py3gpp's CRC
+T5    DMA: unaligned, 4 KB, errors, backpressure,    ``dma``               Data, bursts, priority,
+      reset in mid-traffic                                                 outstanding reads
+T6    Registers, field checks, records, abort,       ``front``             Interface sections 3 to 6
       full completion ring, descriptor errors
-T7    Rate recovery over N, modes, boundary,         ``ratercv``         Model slot contents
+T7    Rate recovery over N, modes, boundary,         ``ratercv``           Model slot contents
       saturation, linked combining
-T8    Store: arbitration, injected errors            ``llr_store``       Data, ECC flags
-T9    Code construction over every DCI K and PBCH    ``codecon``         Model tables, ROM vs py3gpp
-T10   Scheduler: order, priority bound, slot         ``bsched``          One result per job
+T8    Store: arbitration, injected errors            ``llr_store``         Data, ECC flags
+T9    Code construction over every DCI K and PBCH    ``codecon``           Model tables, ROM vs py3gpp
+T10   Scheduler: order, priority bound, slot         ``bsched``            One result per job
       reuse, abort, read errors, all-zero, retry
-T11   SCL at L = 1, 2, 4, 8, N = 32 to 512           ``scl``             Survivors after each sort,
-                                                                         results, kills
-T12   SCL latency, N = 512, K = 164, L = 8           ``scl``             Cycle count
-T13   Top level: DCI and PBCH, noise-free and        ``top_*``           Records vs model and
-      AWGN, L = 1                                                        py3gpp payloads
-T14   Top level: field errors, SLVERR and DECERR,    ``top_*``           Records, drained state
+T11   SCL at L = 1, 2, 4, 8, N = 32 to 512           ``scl``               Survivors after each sort,
+                                                                           results, kills
+T12   SCL latency, N = 512, K = 164, L = 8           ``scl``               Cycle count
+T13   Top level: DCI and PBCH, noise-free and        ``top_*``             Records vs model and
+      AWGN, L = 1                                                          py3gpp payloads
+T14   Top level: field errors, SLVERR and DECERR,    ``top_*``             Records, drained state
       abort during a burst, full completion ring
-T15   Top level: reset in mid-traffic, APB access    ``top_*``           Design review R7
+T15   Top level: reset in mid-traffic, APB access    ``top_*``             Design review R7
       in the first cycle after reset
-T16   Top level: random jobs with backpressure and   ``top_*``           Scoreboard
+T16   Top level: random jobs with backpressure and   ``top_*``             Scoreboard
       random initial datapath state
-T17   Formal: completion ordering                    ``formal``          Bounded check, depth 30,
-                                                                         rings of 4
-T18   Formal: pointer memory no-alias rule           ``formal``          Proof at small L and N
-T19   BP engine: every iteration's decisions,        ``bp*``             Model trace and result,
-      classes, shifts, scales, watchdog, abort                           iteration time
-T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``   Spec 5.3 reference,
-      review cases R2, R6, R12 to R15                                    records
-T21   UCI encoder over A, N, modes, errors, abort    ``uci``             Model output image,
-                                                                         cycle bound
-T22   Error unit: counts, capture, injection         ``err``             Cycle model
-T23   Top level: BP, occasions, UCI, store upsets,   ``top_*``           Records vs model,
-      occasion target, latency, reset rule                               cycle targets
-T24   Top level: SCL watchdog at acceptance and in   ``top_watchdog``    Records, ``WDOG_EXP``,
-      mid-decode, one expiry then a decode, BP                           cause, reread LLRs
+T17   Formal: completion ordering, record tags,      ``formal``            Bounded check, depth 28,
+      phase after body                                                     rings of 4, reorder
+                                                                           buffers 2, group table
+                                                                           and cache 4
+T18   Formal: pointer memory no-alias rule           ``formal``            k-induction, depth 8,
+                                                                           4 paths, 3 stages
+T19   BP engine: every iteration's decisions,        ``bp*``               Model trace and result,
+      classes, shifts, scales, watchdog, abort                             iteration time
+T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``     Spec 5.3 reference,
+      review cases R2, R6, R12 to R15                                      records
+T21   UCI encoder over A, N, modes, errors, abort    ``uci``               Model output image,
+                                                                           cycle bound
+T22   Error unit: counts, capture, injection         ``err``               Cycle model
+T23   Top level: BP, occasions, UCI, store upsets,   ``top_*``             Records vs model,
+      occasion target, latency, reset rule                                 cycle targets
+T24   Top level: SCL watchdog at acceptance and in   ``top_watchdog``      Records, ``WDOG_EXP``,
+      mid-decode, one expiry then a decode, BP                             cause, reread LLRs
       watchdog in mid-pass, UCI watchdog
-T25   Top level: outcome cache upsets, corrected,    ``top_cache``       Records, ECC counts,
-      uncorrectable, and a three-bit upset that                          ``ECC_FIRST``,
-      the follower recheck catches                                       ``INTERNAL_ERR``, causes
-T26   Top level: corner cases of the requirements    ``top_corners``     Records vs model, cycles
+T25   Top level: outcome cache upsets, corrected,    ``top_cache``         Records, ECC counts,
+      uncorrectable, and a three-bit upset that                            ``ECC_FIRST``,
+      the follower recheck catches                                         ``INTERNAL_ERR``, causes
+T26   Top level: corner cases of the requirements    ``top_corners``       Records vs model, cycles
       (table below)                                  and others
-T27   Top level: occasion member with its own        ``top_corners``     Records by the rule of
-      ``OCC_START`` rejected with                                        interface section 5.3
-      ``ERR_OCC_VISIBLE``, grouped by the scan
-T28   Top level: SCL latency, N = 512, K = 164,      ``top_latency``     At most 1,200 cycles;
-      L = 8, BP off, from the last LLR row stored                        BP on reported beside it
+T27   Top level: occasion member with its own        ``top_occ_visible``   Records by the rule of
+      ``OCC_START`` rejected with                                          interface section 5.3
+      ``ERR_OCC_VISIBLE``, grouped by the scan                             and by the model
+T28   Top level: SCL latency, N = 512, K = 164,      ``top_latency``       At most 1,200 cycles;
+      L = 8, BP off, from the last LLR row stored                          BP on reported beside it
       to the SCL decision
-====  ============================================  ==================  =========================
+T29   Formal: sorter selection                       ``formal``            k-induction, every
+                                                                           property at 4 lanes, the
+                                                                           first stage at 16
+T30   Formal: scheduler jobs and SCL watchdog        ``formal``            k-induction, depth 16,
+                                                                           2 slots
+T31   Top level: CI and CQ_PI read in the cycle      ``top_setup``         Read value 0, records
+      after a set-up, cache flips that cancel
+T32   Top level: persistent injection into the       ``top_persist``       Records, counts, capture
+      store and the outcome cache
+T33   Top level: UCI at the largest E with one and   ``top_uci_limits``    Output image vs model,
+      two code blocks                                                      encode-time bound
+T34   Reduced engines of the layout (BP 32           ``bp_reduced``,       Model trace and results
+      elements, SCL L up to 2, N up to 128)          ``scl_reduced``
+T35   False reports of noise-only DCI candidates     ``far``               No false report; CRC
+      (bit-exact model)                                                    tests per candidate
+====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
 
