@@ -64,7 +64,7 @@ help:
 	@echo "coverage    line and branch coverage, fails below 90 %, and the cover points of make test"
 	@echo "cover-points  the cover points of the last make test alone"
 	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
-	@echo "pnr         layout of one top (PNR_TOP=...) from one configuration"
+	@echo "pnr         layout and proof of every unit (PNR_TOP=... for one), from one configuration"
 	@echo "gate        the synthesized tmg_top from x: known outputs after reset, a short decode"
 	@echo "ci          $(CI_STEPS), logs and times in $(CI_OUT)"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
