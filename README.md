@@ -149,7 +149,7 @@ simulation, except the engine release bound of the scheduler.
 | Scheduler: one result per job, nothing lost, a slot released only after its result | 2 slots | k-induction, depth 16 | proved |
 | Scheduler: SCL watchdog abort exactly at its limit, results taken in order, each engine released within its watchdog bound | 2 slots, WDOG_SCL 0 to 3 | k-induction, depth 16 | proved |
 
-`make formal` ran every task in 256 s on this build.
+`make formal` ran every task in 183 s on this build.
 
 ### Synthesis
 
@@ -211,21 +211,21 @@ proved equal to its RTL (`make pnr PNR_TOP=tmg_cmd UNIT_PARAMETERS_tmg_cmd=`).
 
 ### Last full run
 
-The last `.ci/run` on a clean clone of this build, with a synthesis and a
-gate-level run sharing the 8-core machine, gave the figures below.
+The last `.ci/run` on a clean clone of this build, with one long simulation
+sharing the 8-core machine, gave the figures below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 218 |
-| `make test`: 85 runs, 458 tests, 494 model self-checks | pass | 300 |
-| `make elab` | pass | 19 |
-| `make mutants-ci`: 36 rows, 33 killed, m12 proved equivalent by eqy, m11 and m22 waived with the reasons in the table | pass | 719 |
-| `make bler-short`: gaps of +0.01 dB (E = 216) and +0.15 dB (E = 864) at 1,000 codewords a point | pass | 70 |
+| `make lint` | pass | 153 |
+| `make test`: 85 runs, 458 tests, 494 model self-checks | pass | 327 |
+| `make elab` | pass | 11 |
+| `make mutants-ci`: 36 rows, 33 killed, m12 proved equivalent by eqy, m11 and m22 waived with the reasons in the table | pass | 681 |
+| `make bler-short`: gaps of +0.01 dB (E = 216) and +0.15 dB (E = 864) at 1,000 codewords a point | pass | 50 |
 | `make bp-target-short`: 91.6 % with 4.92 iterations (E = 216), 82.1 % with 6.82 (E = 864) | pass | 12 |
-| `make far-short` | pass | 27 |
-| `make formal`: every task of the table above | pass | 256 |
-| `make coverage`: 99.9 % of lines (5,023 of 5,028) and 99.0 % of branches (7,522 of 7,597) over the unit runs and three top-level runs, 73 lines and 4 branches excluded with reasons (`dv/coverage`); cover points 133 of 133 bins hit, 4 excluded with reasons | pass | 790 |
-| `make ci` | pass | 1,090 |
+| `make far-short` | pass | 28 |
+| `make formal`: every task of the table above | pass | 183 |
+| `make coverage`: 99.9 % of lines (5,023 of 5,028) and 99.0 % of branches (7,522 of 7,597) over the unit runs and three top-level runs, 73 lines and 4 branches excluded with reasons (`dv/coverage`); cover points 133 of 133 bins hit, 4 excluded with reasons | pass | 708 |
+| `make ci` | pass | 1,035 |
 
 ## Reference code
 
