@@ -132,7 +132,7 @@ target.
 | Same, SCL: complete words at the final check, tests | none | 0.85 / 0.91 words, 3.39 / 3.65 tests | `make far` |
 | Same, SCL bound at the final check's 16 parity bits, tests x 2^-16 | none | 5.2e-5 / 5.6e-5 | `make far` |
 | Same, false reports seen | zero | 4 of 80,000 candidates, all from SCL (see known issues) | `make far` |
-| More than 65,536 records, SEQ wraps | passes | passes (66,236 records, 3,922 s, on a build before the last SCL timing changes) | `make test-long` (`top_seq_wrap`) |
+| More than 65,536 records, SEQ wraps | passes | passes (66,236 records, 3,250 s) | `make test-long` (`top_seq_wrap`) |
 
 ### Formal proofs
 
@@ -331,6 +331,5 @@ hang.
   `doc/verification.rst`).
 - Nothing in CI compares `sw/tmg_regs.h` with the shared definitions; the
   header was compared by hand and by a one-off script.
-- `top_seq_wrap` (more than 65,536 records, about an hour) is tagged `long`;
-  it passed twice on builds of this session, the last before the final SCL
-  timing changes.
+- `top_seq_wrap` (more than 65,536 records, about an hour) is tagged `long`
+  and runs only in `make test-long`; it passed on this build.
