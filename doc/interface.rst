@@ -174,6 +174,7 @@ Address    Name              Access  Reset        Description
 0x008      ``STATUS``        RO      0            Ring and block state
 0x00C      ``IRQ_STATUS``    W1C     0            Pending interrupt causes
 0x010      ``IRQ_ENABLE``    RW      0            Interrupt enables
+0x014      ``SCL_EN``        RW      0x3          SCL engine enables (section 3.8)
 0x020      ``HP_BASE_LO``    RW      0            High-priority ring base [31:6], bits 5:0 read 0
 0x024      ``HP_BASE_HI``    RW      0            High-priority ring base [39:32] in bits 7:0
 0x028      ``HP_SIZE``       RW      0            Entries, 2 to 1024 (0: not set up)
@@ -345,6 +346,7 @@ Bits   Field         Description
 30     ``UNCORR``    The captured error was uncorrectable
 29:28  ``MEM``       0 channel LLR store, 1 outcome cache
 24:16  ``SYNDROME``  SECDED syndrome (store: bits 23:16)
+13:12  ``ENGINE``    Store: engine whose load read the row (1 BP, 2 SCL0, 3 SCL1). Cache: 0
 9:0    ``WHERE``     Store: slot in bits 7:5, row in bits 4:0. Cache: entry in bits 5:0
 =====  ============  =================================================================
 
@@ -381,6 +383,30 @@ its write and the outcome cache a cycle or more before its write. When a write o
 settings that memory write takes is free, and the written value holds for the writes
 after it. A write of ``ECC_INJECT`` with ``PSTRB[0]`` in the cycle in which the block
 clears ``ARM`` wins, and ``ARM`` keeps the written value.
+
+3.8 SCL engines
+---------------
+
+The block has two SCL engines, SCL0 and SCL1, which take decode jobs from the same two SCL
+queues (one per ring). The fields of ``SCL_EN`` are given in the following table.
+
+=====  ============  ======  ====================================================
+Bit    Field         Access  Description
+=====  ============  ======  ====================================================
+0      ``SCL0_EN``   RW      SCL0 takes new jobs
+1      ``SCL1_EN``   RW      SCL1 takes new jobs
+=====  ============  ======  ====================================================
+
+The register is written only with ``PSTRB[0]`` set. A write that would clear both bits sets
+``SCL0_EN`` and clears ``SCL1_EN``, so the register never holds two zeros, because queued BP
+misses keep their store slots and with no SCL engine they would take every slot and stop
+both rings. A disabled engine finishes the jobs already committed to it and takes no more,
+so an engine can be disabled in mid-traffic without a drain. A job is committed to an
+enabled engine whose next-job buffer is free: an idle engine first, then the engine whose
+current job started earlier, and SCL0 when both are equal. Which engine decodes a job is a
+matter of timing, so the choice is free, and no decision, record field other than
+``ENGINE``, or order of records depends on it. ``WDOG_SCL`` is one limit, and each engine
+counts its own job against it.
 
 4. Descriptors
 ==============
@@ -594,7 +620,7 @@ sends that job back to rate recovery, which reads its LLRs again. A second
 uncorrectable error on the same job completes it with ``ERR_ECC``. A correctable error
 is corrected and counted. A retried job's record has ``RETRIED`` set. The SCL watchdog
 retries a job once in the same way, and completes it with ``ERR_WATCHDOG`` on the
-second expiry. A job is retried at most once: an uncorrectable load by either engine or
+second expiry. A retried SCL job can run on either SCL engine. A job is retried at most once: an uncorrectable load by either engine or
 an SCL expiry after the retry ends it with ``ERR_ECC`` or ``ERR_WATCHDOG``. An expired BP
 watchdog sends the job to SCL with class ``WATCHDOG``, and a UCI watchdog expiry completes the
 job with ``ERR_WATCHDOG``. Each expiry is counted in ``WDOG_EXP`` and sets
@@ -662,6 +688,12 @@ Occasion start with candidates not yet visible      ``ERR_OCC_VISIBLE`` on the s
                                                     the rest processed ungrouped
 Records of the two rings ready together             Either order (free), and each ring stays in
                                                     order
+SCL job with both SCL engines free to take it       Section 3.8: idle engine first, then the
+                                                    earlier start, then SCL0; ``ENGINE`` 2 or 3
+                                                    (free)
+``SCL_EN`` write that disables an engine with a     The committed jobs finish on that engine
+job committed to it
+``SCL_EN`` write of 0 to both bits                  ``SCL_EN`` reads 0x1
 Reset while AXI transfers are in flight             Section 2.2: the interconnect and memory are
                                                     reset too, and no old response returns
 ==================================================  ==============================================
@@ -687,7 +719,8 @@ Word   Bits      Field            Description
 1      15:0      ``SEQ``          Ring sequence number
 1      31:16     ``RNTI``         Matched RNTI (DCI, when ``FOUND``)
 2      1:0       ``RNTI_IDX``     Index of the matched RNTI in the descriptor's list
-2      3:2       ``ENGINE``       Engine whose result completed the job: 0 none, 1 BP, 2 SCL
+2      3:2       ``ENGINE``       Engine whose result completed the job: 0 none, 1 BP, 2 SCL0,
+                                   3 SCL1
 2      9:4       ``BP_ITERS``     BP iterations run
 2      12:10     ``BP_CLASS``     0 not run, 1 resolved, 2 converged, 3 oscillation,
                                   4 unconverged, 5 watchdog
@@ -740,7 +773,8 @@ Each descriptor ring's records are written in ring order. A job's record is writ
 after every write of that job has been acknowledged, and ``IRQ_STATUS.RECORD`` rises
 after the record's phase write is acknowledged. The high-priority ring is preferred when
 a job is committed to an engine, but a normal job waiting at the head of its queue is
-committed after at most 8 high-priority commits have passed it. Every accepted descriptor
+committed after at most 8 high-priority commits have passed it. The rule applies to the BP
+engine and to the SCL engines, and the SCL commits of both engines count together. Every accepted descriptor
 completes within a bound set by the watchdog limits and the job sizes while the completion
 ring is being drained by firmware.
 

@@ -34,6 +34,7 @@ full byte addresses, ``*_size`` entry counts.
    output [1:0]             bp_shift
    output [5:0]             bp_stable, bp_osc, bp_noprog
    output [19:0]            wdog_bp, wdog_scl, wdog_uci
+   output [SCL_EN_W-1:0]    scl_enable         // SCL_EN, never 2'b00
    output [31:0]            ecc_inject
    output                   irq
    input  [RING_IDX_W-1:0]  hp_ci, np_ci, cq_pi
@@ -198,32 +199,35 @@ The scheduler's ports are given in the following listing.
    // code construction
    output                   cc_req_valid
    input                    cc_req_ready
-   output [1:0]             cc_req_target      // 0 SCL, 1 BP, 2 UCI
+   output [1:0]             cc_req_target      // CC_TARGET_SCL (SCL0), _BP, _SCL1
    output [3:0]             cc_req_type
    output [LOG2N_W-1:0]     cc_req_log2n
    output [K_W-1:0]         cc_req_k
    output [E_W-1:0]         cc_req_e
    input                    cc_done_pulse
-   // SCL engine
-   input                    scl_next_free
-   output                   scl_next_discard_pulse  // drop the next table set
-   output                   scl_job_valid
-   input                    scl_job_ready
-   output [SLOT_W-1:0]      scl_job_slot
-   output [LIST_LOG2_W-1:0] scl_job_list_log2
-   output [LOG2N_W-1:0]     scl_job_log2n
-   output [K_W-1:0]         scl_job_k
-   output [3:0]             scl_job_type
-   output [2:0]             scl_job_rnti_cnt
-   output [4*RNTI_W-1:0]    scl_job_rnti
-   input                    scl_res_valid
-   output                   scl_res_ready
-   input  [7:0]             scl_res_status     // ST_OK, ST_NOT_FOUND, ST_ERR_ECC, ST_ABORTED
-   input                    scl_res_found
-   input  [1:0]             scl_res_rnti_idx
-   input  [PM_W-1:0]        scl_res_metric
-   input  [PAYLOAD_W-1:0]   scl_res_payload
-   output                   scl_abort_pulse
+   // SCL engines: lane e of each bus is engine e (0 SCL0, 1 SCL1)
+   input  [1:0]             scl_enable         // SCL_EN
+   input  [1:0]             scl_next_free
+   output [1:0]             scl_next_discard_pulse  // drop the next table set
+   output [1:0]             scl_job_valid
+   input  [1:0]             scl_job_ready
+   output [2*SLOT_W-1:0]    scl_job_slot
+   output [2*LIST_LOG2_W-1:0] scl_job_list_log2
+   output [2*LOG2N_W-1:0]   scl_job_log2n
+   output [2*K_W-1:0]       scl_job_k
+   output [2*4-1:0]         scl_job_type
+   output [2*3-1:0]         scl_job_rnti_cnt
+   output [2*4*RNTI_W-1:0]  scl_job_rnti
+   input  [1:0]             scl_res_valid
+   output [1:0]             scl_res_ready
+   input  [2*8-1:0]         scl_res_status     // ST_OK, ST_NOT_FOUND, ST_ERR_ECC, ST_ABORTED
+   input  [1:0]             scl_res_found
+   input  [2*2-1:0]         scl_res_rnti_idx
+   input  [2*PM_W-1:0]      scl_res_metric
+   input  [2*PAYLOAD_W-1:0] scl_res_payload
+   output [1:0]             scl_abort_pulse
+   input  [19:0]            wdog_scl           // shared limit, one counter per engine
+   output [1:0]             scl_wdog_pulse
 
 6. tmg_ratercv
 ==============
@@ -253,21 +257,23 @@ The rate-recovery unit's ports are given in the following listing.
 7. tmg_llr_store
 ================
 
-The store's ports are given in the following listing. Loader 0 is the SCL engine and loader
-1 the BP engine.
+The store's ports are given in the following listing. Loader 0 is SCL0, loader 1 the BP
+engine and loader 2 SCL1 (``LOADER_*``). The drain and the three loaders are served round
+robin, one row a cycle.
 
 .. code-block:: verilog
 
    // write port: the st_wr_* signals of tmg_ratercv, directions reversed
-   input  [1:0]             ld_req_valid
-   output [1:0]             ld_req_ready
-   input  [2*SLOT_W-1:0]    ld_req_slot
-   input  [2*ROW_W-1:0]     ld_req_row
-   output [1:0]             ld_rsp_valid      // STORE_RD_LATENCY after acceptance
-   output [2*ROW_DATA_W-1:0] ld_rsp_data
-   output [1:0]             ld_rsp_corrected
-   output [1:0]             ld_rsp_uncorrectable
+   input  [LOADERS-1:0]     ld_req_valid
+   output [LOADERS-1:0]     ld_req_ready
+   input  [LOADERS*SLOT_W-1:0] ld_req_slot
+   input  [LOADERS*ROW_W-1:0] ld_req_row
+   output [LOADERS-1:0]     ld_rsp_valid      // STORE_RD_LATENCY after acceptance
+   output [LOADERS*ROW_DATA_W-1:0] ld_rsp_data
+   output [LOADERS-1:0]     ld_rsp_corrected
+   output [LOADERS-1:0]     ld_rsp_uncorrectable
    output                   ecc_event_valid
+   output [1:0]             ecc_event_loader  // LOADER_* of the row read
    output                   ecc_event_uncorrectable
    output [STORE_ADDR_W-1:0] ecc_event_addr
    output [ROW_CHECK_W-1:0] ecc_event_syndrome
@@ -286,7 +292,7 @@ The code-construction unit's ports are given in the following listing.
 
    // request: the cc_* signals of tmg_bsched, directions reversed
    output                   tbl_valid
-   output [1:0]             tbl_target
+   output [1:0]             tbl_target       // CC_TARGET_*: SCL0, BP, UCI, SCL1
    output [TBL_SEL_W-1:0]   tbl_sel          // TBL_FROZEN, TBL_INFO, TBL_CONST
    output [TBL_ADDR_W-1:0]  tbl_addr
    output [TBL_DATA_W-1:0]  tbl_data
@@ -522,12 +528,13 @@ The error unit's ports are given in the following listing.
    input                    store_ecc_uncorrectable
    input  [STORE_ADDR_W-1:0] store_ecc_addr
    input  [8:0]             store_ecc_syndrome
+   input  [1:0]             store_ecc_engine     // ENG_* code of the loading engine
    input                    cache_ecc_valid
    input                    cache_ecc_uncorrectable
    input  [OCC_W-1:0]       cache_ecc_entry
    input  [8:0]             cache_ecc_syndrome
-   input  [2:0]             internal_err_pulse   // SCL, BP, follower recheck (bit 0 first)
-   input  [2:0]             wdog_pulse           // SCL, BP, UCI
+   input  [ERR_SRCS-1:0]    internal_err_pulse   // SCL0, BP, follower recheck, SCL1 (bit 0 first)
+   input  [ERR_SRCS-1:0]    wdog_pulse           // SCL0, BP, UCI, SCL1
    input                    clear_corr_pulse     // register writes
    input                    clear_uncorr_pulse
    input                    clear_first_pulse

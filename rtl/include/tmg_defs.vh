@@ -175,7 +175,9 @@ localparam integer R_PAYLOAD_LSB    = 112;  // record bit position, 144 bits
 // engines
 localparam [1:0] ENG_NONE           = 2'd0;
 localparam [1:0] ENG_BP             = 2'd1;
-localparam [1:0] ENG_SCL            = 2'd2;
+localparam [1:0] ENG_SCL            = 2'd2;    // SCL0
+localparam [1:0] ENG_SCL1           = 2'd3;
+localparam integer SCL_ENGINES      = 2;
 
 // BP termination classes
 localparam [2:0] BPC_NOT_RUN        = 3'd0;
@@ -223,6 +225,7 @@ localparam [11:0] REG_CTRL          = 12'h004;
 localparam [11:0] REG_STATUS        = 12'h008;
 localparam [11:0] REG_IRQ_STATUS    = 12'h00C;
 localparam [11:0] REG_IRQ_ENABLE    = 12'h010;
+localparam [11:0] REG_SCL_EN        = 12'h014;
 localparam [11:0] REG_HP_BASE_LO    = 12'h020;
 localparam [11:0] REG_HP_BASE_HI    = 12'h024;
 localparam [11:0] REG_HP_SIZE       = 12'h028;
@@ -259,6 +262,11 @@ localparam integer CTRL_HP_EN_BIT    = 0;
 localparam integer CTRL_NP_EN_BIT    = 1;
 localparam integer CTRL_HP_ABORT_BIT = 8;
 localparam integer CTRL_NP_ABORT_BIT = 9;
+// SCL_EN bits
+localparam integer SCL_EN_W          = 2;
+localparam [1:0]   SCL_EN_RESET      = 2'b11;
+localparam integer SCL_EN_SCL0_BIT   = 0;
+localparam integer SCL_EN_SCL1_BIT   = 1;
 // STATUS bits
 localparam integer STAT_HP_BUSY_BIT    = 0;
 localparam integer STAT_NP_BUSY_BIT    = 1;
@@ -369,6 +377,7 @@ localparam integer SORT_LATENCY     = 2;
 localparam [1:0]   CC_TARGET_SCL    = 2'd0;
 localparam [1:0]   CC_TARGET_BP     = 2'd1;
 localparam [1:0]   CC_TARGET_UCI    = 2'd2;
+localparam [1:0]   CC_TARGET_SCL1   = 2'd3;
 
 // ===========================================================================
 // BP engine
@@ -390,7 +399,8 @@ localparam integer ERR_SRC_SCL      = 0;      // internal_err_pulse and wdog_pul
 localparam integer ERR_SRC_BP       = 1;
 localparam integer ERR_SRC_CMD      = 2;      // follower recheck (internal errors)
 localparam integer ERR_SRC_UCI      = 2;      // UCI encoder (watchdog expiries)
-localparam integer ERR_SRCS         = 3;
+localparam integer ERR_SRC_SCL1     = 3;
+localparam integer ERR_SRCS         = 4;
 localparam [1:0]   ECC_MEM_STORE    = 2'd0;
 localparam [1:0]   ECC_MEM_CACHE    = 2'd1;
 localparam integer EF_VALID_BIT     = 31;     // ECC_FIRST
@@ -398,6 +408,8 @@ localparam integer EF_UNCORR_BIT    = 30;
 localparam integer EF_MEM_LSB       = 28;
 localparam integer EF_SYNDROME_LSB  = 16;
 localparam integer EF_SYNDROME_W    = 9;
+localparam integer EF_ENGINE_LSB    = 12;     // ENG_* code of the loading engine
+localparam integer EF_ENGINE_W      = 2;
 localparam integer EF_WHERE_LSB     = 0;
 localparam integer EF_WHERE_W       = 10;
 localparam integer EI_ARM_BIT       = 0;      // ECC_INJECT
@@ -422,6 +434,8 @@ localparam integer CACHE_DATA_W     = CACHE_WORD_W - CACHE_CHECK_W;   // 247
 // ===========================================================================
 localparam integer LOADER_SCL       = 0;
 localparam integer LOADER_BP        = 1;
+localparam integer LOADER_SCL1      = 2;
+localparam integer LOADERS          = 3;
 localparam integer STORE_RD_LATENCY = 3;
 
 // ===========================================================================
