@@ -253,38 +253,41 @@ module tmg_top #(
   wire [       SLOT_W-1:0] st_wr_slot;
   wire [        ROW_W-1:0] st_wr_row;
   wire [   ROW_DATA_W-1:0] st_wr_data;
-  wire [              1:0] ld_req_valid;
-  wire [              1:0] ld_req_ready;
-  wire [     2*SLOT_W-1:0] ld_req_slot;
-  wire [      2*ROW_W-1:0] ld_req_row;
-  wire [              1:0] ld_rsp_valid;
-  wire [ 2*ROW_DATA_W-1:0] ld_rsp_data;
-  wire [              1:0] ld_rsp_corrected;
-  wire [              1:0] ld_rsp_uncorrectable;
+  wire [      LOADERS-1:0] ld_req_valid;
+  wire [      LOADERS-1:0] ld_req_ready;
+  wire [LOADERS*SLOT_W-1:0] ld_req_slot;
+  wire [ LOADERS*ROW_W-1:0] ld_req_row;
+  wire [      LOADERS-1:0] ld_rsp_valid;
+  wire [LOADERS*ROW_DATA_W-1:0] ld_rsp_data;
+  wire [      LOADERS-1:0] ld_rsp_corrected;
+  wire [      LOADERS-1:0] ld_rsp_uncorrectable;
   wire                     ecc_event_valid;
+  wire [              1:0] ecc_event_loader;
+  reg  [  EF_ENGINE_W-1:0] ecc_event_engine;
   wire                     ecc_event_uncorrectable;
   wire [ STORE_ADDR_W-1:0] ecc_event_addr;
   wire [  ROW_CHECK_W-1:0] ecc_event_syndrome;
 
-  wire                     scl_next_free;
-  wire                     scl_next_discard_pulse;
-  wire                     scl_job_valid;
-  wire                     scl_job_ready;
-  wire [       SLOT_W-1:0] scl_job_slot;
-  wire [  LIST_LOG2_W-1:0] scl_job_list_log2;
-  wire [      LOG2N_W-1:0] scl_job_log2n;
-  wire [          K_W-1:0] scl_job_k;
-  wire [              3:0] scl_job_type;
-  wire [              2:0] scl_job_rnti_cnt;
-  wire [   4*RNTI_W-1:0]   scl_job_rnti;
-  wire                     scl_res_valid;
-  wire                     scl_res_ready;
-  wire [              7:0] scl_res_status;
-  wire                     scl_res_found;
-  wire [              1:0] scl_res_rnti_idx;
-  wire [         PM_W-1:0] scl_res_metric;
-  wire [    PAYLOAD_W-1:0] scl_res_payload;
-  wire                     scl_abort_pulse;
+  wire [  SCL_ENGINES-1:0] scl_enable;
+  wire [  SCL_ENGINES-1:0] scl_next_free;
+  wire [  SCL_ENGINES-1:0] scl_next_discard_pulse;
+  wire [  SCL_ENGINES-1:0] scl_job_valid;
+  wire [  SCL_ENGINES-1:0] scl_job_ready;
+  wire [SCL_ENGINES*SLOT_W-1:0] scl_job_slot;
+  wire [SCL_ENGINES*LIST_LOG2_W-1:0] scl_job_list_log2;
+  wire [SCL_ENGINES*LOG2N_W-1:0] scl_job_log2n;
+  wire [SCL_ENGINES*K_W-1:0] scl_job_k;
+  wire [SCL_ENGINES*4-1:0] scl_job_type;
+  wire [SCL_ENGINES*3-1:0] scl_job_rnti_cnt;
+  wire [SCL_ENGINES*4*RNTI_W-1:0] scl_job_rnti;
+  wire [  SCL_ENGINES-1:0] scl_res_valid;
+  wire [  SCL_ENGINES-1:0] scl_res_ready;
+  wire [SCL_ENGINES*8-1:0] scl_res_status;
+  wire [  SCL_ENGINES-1:0] scl_res_found;
+  wire [SCL_ENGINES*2-1:0] scl_res_rnti_idx;
+  wire [SCL_ENGINES*PM_W-1:0] scl_res_metric;
+  wire [SCL_ENGINES*PAYLOAD_W-1:0] scl_res_payload;
+  wire [  SCL_ENGINES-1:0] scl_abort_pulse;
   wire                     bp_next_free;
   wire                     bp_next_discard_pulse;
   wire                     bp_job_valid;
@@ -307,7 +310,7 @@ module tmg_top #(
   wire [   BP_CLASS_W-1:0] bp_res_class;
   wire [    PAYLOAD_W-1:0] bp_res_payload;
   wire                     bp_abort_pulse;
-  wire                     scl_internal_err_pulse;
+  wire [  SCL_ENGINES-1:0] scl_internal_err_pulse;
 
   // ===========================================================================
   // Error unit
@@ -332,7 +335,7 @@ module tmg_top #(
   wire                     cmd_internal_err_pulse;
   wire                     bp_internal_err_pulse;
   wire                     bp_wdog_pulse;
-  wire                     scl_wdog_pulse;
+  wire [  SCL_ENGINES-1:0] scl_wdog_pulse;
   wire                     uci_wdog_pulse;
   wire [             31:0] ecc_corr_count;
   wire [             31:0] ecc_uncorr_count;
@@ -343,8 +346,19 @@ module tmg_top #(
   wire [     ERR_SRCS-1:0] internal_err_pulses;
   wire [     ERR_SRCS-1:0] wdog_pulses;
 
-  assign internal_err_pulses = {cmd_internal_err_pulse, bp_internal_err_pulse, scl_internal_err_pulse};
-  assign wdog_pulses         = {uci_wdog_pulse, bp_wdog_pulse, scl_wdog_pulse};
+  assign internal_err_pulses = {
+    scl_internal_err_pulse[1], cmd_internal_err_pulse, bp_internal_err_pulse, scl_internal_err_pulse[0]
+  };
+  assign wdog_pulses = {scl_wdog_pulse[1], uci_wdog_pulse, bp_wdog_pulse, scl_wdog_pulse[0]};
+
+  // Store loader to engine code
+  always @(*) begin
+    case (ecc_event_loader)
+      LOADER_BP:   ecc_event_engine = ENG_BP;
+      LOADER_SCL1: ecc_event_engine = ENG_SCL1;
+      default:     ecc_event_engine = ENG_SCL;
+    endcase
+  end
   assign event_pulse         = cmd_event_pulse | err_event_pulse;
 
 
@@ -355,6 +369,7 @@ module tmg_top #(
       .store_ecc_uncorrectable (ecc_event_uncorrectable),
       .store_ecc_addr          (ecc_event_addr),
       .store_ecc_syndrome      ({1'b0, ecc_event_syndrome}),
+      .store_ecc_engine        (ecc_event_engine),
       .cache_ecc_valid         (cache_ecc_valid),
       .cache_ecc_uncorrectable (cache_ecc_uncorrectable),
       .cache_ecc_entry         (cache_ecc_entry),
@@ -422,6 +437,7 @@ module tmg_top #(
       .wdog_bp           (wdog_bp),
       .wdog_scl          (wdog_scl),
       .wdog_uci          (wdog_uci),
+      .scl_enable        (scl_enable),
       .ecc_inject        (ecc_inject),
       .irq               (irq),
       .hp_ci             (hp_ci),
@@ -760,6 +776,7 @@ module tmg_top #(
       .cc_req_k          (cc_req_k),
       .cc_req_e          (cc_req_e),
       .cc_done_pulse     (cc_done_pulse),
+      .scl_enable        (scl_enable),
       .scl_next_free     (scl_next_free),
       .scl_next_discard_pulse(scl_next_discard_pulse),
       .scl_job_valid     (scl_job_valid),
@@ -862,6 +879,7 @@ module tmg_top #(
       .ld_rsp_corrected       (ld_rsp_corrected),
       .ld_rsp_uncorrectable   (ld_rsp_uncorrectable),
       .ecc_event_valid        (ecc_event_valid),
+      .ecc_event_loader       (ecc_event_loader),
       .ecc_event_uncorrectable(ecc_event_uncorrectable),
       .ecc_event_addr         (ecc_event_addr),
       .ecc_event_syndrome     (ecc_event_syndrome),
@@ -959,7 +977,7 @@ module tmg_top #(
   );
 
   // ===========================================================================
-  // SCL engine
+  // SCL engine 0
   // ===========================================================================
   tmg_scl u_scl (
       .clk                 (clk),
@@ -968,17 +986,17 @@ module tmg_top #(
       .tbl_sel             (tbl_sel),
       .tbl_addr            (tbl_addr),
       .tbl_data            (tbl_data),
-      .next_free           (scl_next_free),
-      .next_discard_pulse  (scl_next_discard_pulse),
-      .job_valid           (scl_job_valid),
-      .job_ready           (scl_job_ready),
-      .job_slot            (scl_job_slot),
-      .job_list_log2       (scl_job_list_log2),
-      .job_log2n           (scl_job_log2n),
-      .job_k               (scl_job_k),
-      .job_type            (scl_job_type),
-      .job_rnti_cnt        (scl_job_rnti_cnt),
-      .job_rnti            (scl_job_rnti),
+      .next_free           (scl_next_free[0]),
+      .next_discard_pulse  (scl_next_discard_pulse[0]),
+      .job_valid           (scl_job_valid[0]),
+      .job_ready           (scl_job_ready[0]),
+      .job_slot            (scl_job_slot[0+:SLOT_W]),
+      .job_list_log2       (scl_job_list_log2[0+:LIST_LOG2_W]),
+      .job_log2n           (scl_job_log2n[0+:LOG2N_W]),
+      .job_k               (scl_job_k[0+:K_W]),
+      .job_type            (scl_job_type[0+:4]),
+      .job_rnti_cnt        (scl_job_rnti_cnt[0+:3]),
+      .job_rnti            (scl_job_rnti[0+:4*RNTI_W]),
       .ld_req_valid        (ld_req_valid[LOADER_SCL]),
       .ld_req_ready        (ld_req_ready[LOADER_SCL]),
       .ld_req_slot         (ld_req_slot[LOADER_SCL*SLOT_W+:SLOT_W]),
@@ -987,15 +1005,57 @@ module tmg_top #(
       .ld_rsp_data         (ld_rsp_data[LOADER_SCL*ROW_DATA_W+:ROW_DATA_W]),
       .ld_rsp_corrected    (ld_rsp_corrected[LOADER_SCL]),
       .ld_rsp_uncorrectable(ld_rsp_uncorrectable[LOADER_SCL]),
-      .res_valid           (scl_res_valid),
-      .res_ready           (scl_res_ready),
-      .res_status          (scl_res_status),
-      .res_found           (scl_res_found),
-      .res_rnti_idx        (scl_res_rnti_idx),
-      .res_metric          (scl_res_metric),
-      .res_payload         (scl_res_payload),
-      .abort_pulse         (scl_abort_pulse),
-      .internal_err_pulse  (scl_internal_err_pulse),
+      .res_valid           (scl_res_valid[0]),
+      .res_ready           (scl_res_ready[0]),
+      .res_status          (scl_res_status[0+:8]),
+      .res_found           (scl_res_found[0]),
+      .res_rnti_idx        (scl_res_rnti_idx[0+:2]),
+      .res_metric          (scl_res_metric[0+:PM_W]),
+      .res_payload         (scl_res_payload[0+:PAYLOAD_W]),
+      .abort_pulse         (scl_abort_pulse[0]),
+      .internal_err_pulse  (scl_internal_err_pulse[0]),
+      .busy                ()
+  );
+
+
+  // ===========================================================================
+  // SCL engine 1
+  // ===========================================================================
+  tmg_scl u_scl1 (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tbl_valid           (tbl_valid & (tbl_target == CC_TARGET_SCL1)),
+      .tbl_sel             (tbl_sel),
+      .tbl_addr            (tbl_addr),
+      .tbl_data            (tbl_data),
+      .next_free           (scl_next_free[1]),
+      .next_discard_pulse  (scl_next_discard_pulse[1]),
+      .job_valid           (scl_job_valid[1]),
+      .job_ready           (scl_job_ready[1]),
+      .job_slot            (scl_job_slot[1*SLOT_W+:SLOT_W]),
+      .job_list_log2       (scl_job_list_log2[1*LIST_LOG2_W+:LIST_LOG2_W]),
+      .job_log2n           (scl_job_log2n[1*LOG2N_W+:LOG2N_W]),
+      .job_k               (scl_job_k[1*K_W+:K_W]),
+      .job_type            (scl_job_type[1*4+:4]),
+      .job_rnti_cnt        (scl_job_rnti_cnt[1*3+:3]),
+      .job_rnti            (scl_job_rnti[1*4*RNTI_W+:4*RNTI_W]),
+      .ld_req_valid        (ld_req_valid[LOADER_SCL1]),
+      .ld_req_ready        (ld_req_ready[LOADER_SCL1]),
+      .ld_req_slot         (ld_req_slot[LOADER_SCL1*SLOT_W+:SLOT_W]),
+      .ld_req_row          (ld_req_row[LOADER_SCL1*ROW_W+:ROW_W]),
+      .ld_rsp_valid        (ld_rsp_valid[LOADER_SCL1]),
+      .ld_rsp_data         (ld_rsp_data[LOADER_SCL1*ROW_DATA_W+:ROW_DATA_W]),
+      .ld_rsp_corrected    (ld_rsp_corrected[LOADER_SCL1]),
+      .ld_rsp_uncorrectable(ld_rsp_uncorrectable[LOADER_SCL1]),
+      .res_valid           (scl_res_valid[1]),
+      .res_ready           (scl_res_ready[1]),
+      .res_status          (scl_res_status[1*8+:8]),
+      .res_found           (scl_res_found[1]),
+      .res_rnti_idx        (scl_res_rnti_idx[1*2+:2]),
+      .res_metric          (scl_res_metric[1*PM_W+:PM_W]),
+      .res_payload         (scl_res_payload[1*PAYLOAD_W+:PAYLOAD_W]),
+      .abort_pulse         (scl_abort_pulse[1]),
+      .internal_err_pulse  (scl_internal_err_pulse[1]),
       .busy                ()
   );
 
