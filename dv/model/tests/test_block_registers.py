@@ -9,7 +9,8 @@ from py3gpp.nrRateMatchPolar import nrRateMatchPolar
 
 from tmg_model import bp, block, chains, codecon, ratercv
 from tmg_model.block import BlockModel
-from tmg_model.layout import RING_HP, RING_NP, TYPE_PBCH, Descriptor
+from tmg_model.layout import (ENGINE_SCL, ENGINE_SCL1, RING_HP, RING_NP, TYPE_PBCH,
+                              Descriptor)
 
 SEED = 5150
 HP = block.RING_REGS[RING_HP]
@@ -65,6 +66,93 @@ def test_internal_err_counts_again_after_a_clear():
     model.apb_write(block.REG_INTERNAL_ERR, 0, strb=0x8)
     model._count_internal()
     assert model.apb_read(block.REG_INTERNAL_ERR) == (1, 0)
+
+
+# ---------------------------------------------------------------------------
+# SCL_EN
+# ---------------------------------------------------------------------------
+def test_scl_en_resets_to_both_engines():
+    model = BlockModel()
+    model.apb_write(block.REG_SCL_EN, 0x1)
+    model.reset()
+    assert model.apb_read(block.REG_SCL_EN) == (0x3, 0)
+    assert block.scl_engines(model.scl_enable) == (ENGINE_SCL, ENGINE_SCL1)
+
+
+@pytest.mark.parametrize("value", [0x1, 0x2, 0x3])
+def test_scl_en_takes_each_nonzero_value(value):
+    model = BlockModel()
+    assert model.apb_write(block.REG_SCL_EN, value, strb=0x1) == 0
+    assert model.apb_read(block.REG_SCL_EN) == (value, 0)
+
+
+@pytest.mark.parametrize("before", [0x1, 0x2, 0x3])
+def test_scl_en_write_of_zero_leaves_scl0(before):
+    model = BlockModel()
+    model.apb_write(block.REG_SCL_EN, before)
+    assert model.apb_write(block.REG_SCL_EN, 0x0) == 0
+    assert model.apb_read(block.REG_SCL_EN) == (0x1, 0)
+    assert block.scl_engines(model.scl_enable) == (ENGINE_SCL,)
+
+
+def test_scl_en_reserved_bits_read_zero():
+    model = BlockModel()
+    model.apb_write(block.REG_SCL_EN, 0xFFFF_FFFE)
+    assert model.apb_read(block.REG_SCL_EN) == (0x2, 0)
+    model.apb_write(block.REG_SCL_EN, 0xFFFF_FFFC)
+    assert model.apb_read(block.REG_SCL_EN) == (0x1, 0)
+
+
+@pytest.mark.parametrize("strobes", [0x0, 0x2, 0x4, 0x8, 0xE])
+def test_scl_en_needs_strobe_0(strobes):
+    model = BlockModel()
+    model.apb_write(block.REG_SCL_EN, 0x2)
+    for data in (0x0, 0x1, 0x3):
+        assert model.apb_write(block.REG_SCL_EN, data, strb=strobes) == 0
+        assert model.apb_read(block.REG_SCL_EN) == (0x2, 0)
+
+
+def test_scl_en_never_reads_zero():
+    model = BlockModel()
+    rng = np.random.default_rng(SEED)
+    for _ in range(200):
+        model.apb_write(block.REG_SCL_EN, int(rng.integers(0, 1 << 32)),
+                        strb=int(rng.integers(0, 16)))
+        value, error = model.apb_read(block.REG_SCL_EN)
+        assert error == 0 and value in (0x1, 0x2, 0x3)
+
+
+def pbch_llr(payload):
+    code_block = nrCRCEncode(payload.astype(int), "24C")[:, 0]
+    bits = nrRateMatchPolar(nrPolarEncode(code_block, chains.PBCH_E, nmax=9, iil=True), 56,
+                            chains.PBCH_E)
+    return np.where(np.asarray(bits) == 0, 100, -100).astype(np.int8)
+
+
+def test_scl_en_changes_no_record():
+    """The engine choice is free, so the model's records do not follow SCL_EN."""
+    results = []
+    for value in (0x3, 0x1, 0x2):
+        model = BlockModel()
+        model.apb_write(block.REG_SCL_EN, value)
+        for base, size in ((HP, 8), (NP, 8), (CQ, 8)):
+            model.apb_write(base + block.OFF_BASE_LO, 0x0001_0000 * (1 + base // 0x20))
+            model.apb_write(base + block.OFF_SIZE, size)
+        payload = np.random.default_rng(SEED).integers(0, 2, 32).astype(np.uint8)
+        llr = pbch_llr(payload)
+        address = 0x0800_0000
+        model.memory.write(address, llr.tobytes(), record=False)
+        desc = Descriptor(type=TYPE_PBCH, K=56, E=864, log2n=9, list_log2=3, tag=7,
+                          in_addr=address)
+        model.memory.write(model.rings[RING_NP].base, desc.pack(), record=False)
+        model.apb_write(block.REG_CTRL, 0x3)
+        model.apb_write(NP + block.OFF_PI, 1)
+        records = model.run().records[RING_NP]
+        assert len(records) == 1 and records[0].found
+        assert tuple(records[0].payload) == tuple(payload)
+        assert records[0].engine == ENGINE_SCL
+        results.append(records[0].pack())
+    assert results[0] == results[1] == results[2]
 
 
 # ---------------------------------------------------------------------------

@@ -13,7 +13,8 @@ allows; a testbench matches records by ring and sequence number.
 A decode job with BP_EN runs the BP pass first when the build has the BP
 engine (unit "bp"), with the BP registers as written. Timing is not modelled:
 a BP watchdog expiry is predicted only for a limit of 0, and abort outcomes
-are left to the testbench.
+are left to the testbench. An SCL result is given ENGINE 2 (SCL0). Which SCL
+engine decodes a job is free, so a testbench also takes 3 (SCL1) for it.
 """
 
 from dataclasses import dataclass, field
@@ -22,7 +23,7 @@ import numpy as np
 
 from . import bp, checks, codecon, ratercv, scl_fixed, uci
 from .layout import (BP_NOT_RUN, BP_RESOLVED, BP_WATCHDOG, DESC_BYTES, ENGINE_BP, ENGINE_NONE,
-                     ENGINE_SCL, REC_BYTES, RING_HP,
+                     ENGINE_SCL, ENGINE_SCL1, REC_BYTES, RING_HP,
                      RING_NP, ST_ERR_DESC_DECERR, ST_ERR_DESC_SLVERR, ST_ERR_RD_DECERR,
                      ST_ERR_RD_SLVERR, ST_ERR_WR_DECERR, ST_ERR_WR_SLVERR, ST_NOT_FOUND,
                      ST_OK, ST_UNSUPPORTED, TYPE_DCI, TYPE_UCI, Descriptor,
@@ -39,6 +40,7 @@ REG_CTRL = 0x004
 REG_STATUS = 0x008
 REG_IRQ_STATUS = 0x00C
 REG_IRQ_ENABLE = 0x010
+REG_SCL_EN = 0x014
 RING_REGS = {RING_HP: 0x020, RING_NP: 0x040}
 REG_CQ = 0x060
 OFF_BASE_LO = 0x0
@@ -84,6 +86,10 @@ IRQ_ECC_CORR = 1 << 5
 IRQ_WATCHDOG = 1 << 6
 IRQ_INTERNAL = 1 << 7
 IRQ_MASK = 0xFF
+
+SCL_EN_SCL0 = 1 << 0
+SCL_EN_SCL1 = 1 << 1
+SCL_EN_RESET = SCL_EN_SCL0 | SCL_EN_SCL1
 
 # unit-owned registers: (reset, writable mask, unit)
 UNIT_REGS = {
@@ -173,6 +179,7 @@ class BlockModel:
         self.phase = 1
         self.irq_status = 0
         self.irq_enable = 0
+        self.scl_enable = SCL_EN_RESET
         self.halted = False
         self.fatal = False
         self.internal_errors = 0
@@ -239,6 +246,8 @@ class BlockModel:
             return self.irq_status, 0
         if address == REG_IRQ_ENABLE:
             return self.irq_enable, 0
+        if address == REG_SCL_EN:
+            return self.scl_enable, 0
         if address in UNIT_REGS:
             return self.unit_values[address], 0
         if address in READ_ONLY_COUNTERS:
@@ -280,6 +289,11 @@ class BlockModel:
             return 0
         if address == REG_IRQ_ENABLE:
             self.irq_enable = (self.irq_enable & ~mask | data & mask) & IRQ_MASK
+            return 0
+        if address == REG_SCL_EN:
+            # A write that would clear both enables leaves SCL0 enabled
+            if strb & 0x1:
+                self.scl_enable = (data & SCL_EN_RESET) or SCL_EN_SCL0
             return 0
         if address in UNIT_REGS:
             # Registers of a unit keep written values whether or not the
@@ -662,3 +676,9 @@ def group_key(desc):
     return (desc.in_addr, desc.cce, desc.agg, desc.log2n, desc.K, desc.E, desc.list_log2,
             desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term)
 
+
+
+def scl_engines(scl_enable):
+    """ENGINE codes of the SCL engines that SCL_EN enables."""
+    return tuple(engine for bit, engine in ((SCL_EN_SCL0, ENGINE_SCL), (SCL_EN_SCL1, ENGINE_SCL1))
+                 if scl_enable & bit)

@@ -26,6 +26,9 @@ RING_NP = 1
 ENGINE_NONE = 0
 ENGINE_BP = 1
 ENGINE_SCL = 2
+ENGINE_SCL1 = 3
+# either SCL engine may decode a job, so an SCL result carries one of these
+SCL_ENGINES = (ENGINE_SCL, ENGINE_SCL1)
 
 BP_NOT_RUN = 0
 BP_RESOLVED = 1
