@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_llr_store.v : SECDED channel LLR store with three ports
+// tmg_llr_store.v : SECDED channel LLR store, drain and three loaders
 // ---------------------------------------------------------------------------
 `default_nettype none
 
@@ -20,6 +20,7 @@ module tmg_llr_store (
     ld_rsp_corrected,
     ld_rsp_uncorrectable,
     ecc_event_valid,
+    ecc_event_loader,
     ecc_event_uncorrectable,
     ecc_event_addr,
     ecc_event_syndrome,
@@ -32,15 +33,13 @@ module tmg_llr_store (
 
   `include "tmg_defs.vh"
 
-  localparam integer LOADERS = 2;
-  localparam integer PORTS = 3;
+  localparam integer PORTS = LOADERS + 1;
   localparam integer STORE_ROWS = SLOTS * ROWS_PER_SLOT;
   localparam integer DECODE_LATENCY = 2;
+  localparam integer LOADER_W = 2;
 
-  // Requesters in round-robin order
+  // Requesters in round-robin order, loader l at port l + 1
   localparam integer PORT_WRITE = 0;
-  localparam integer PORT_LOAD0 = 1;
-  localparam integer PORT_LOAD1 = 2;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +63,7 @@ module tmg_llr_store (
 
   // Error reporting and injection
   output wire ecc_event_valid;
+  output wire [LOADER_W-1:0] ecc_event_loader;
   output wire ecc_event_uncorrectable;
   output wire [STORE_ADDR_W-1:0] ecc_event_addr;
   output wire [ROW_CHECK_W-1:0] ecc_event_syndrome;
@@ -76,44 +76,41 @@ module tmg_llr_store (
   // ===========================================================================
   // Round-robin arbitration
   // ===========================================================================
-  reg  [PORTS-1:0] grant;
-  reg  [PORTS-1:0] last_grant_reg;
-  wire [PORTS-1:0] request;
+  // The ports after the last grant go first, lowest index first, so a
+  // waiting port is served within PORTS - 1 cycles.
+  reg     [   PORTS-1:0] last_grant_reg;
+  wire    [   PORTS-1:0] request;
+  wire    [   PORTS-1:0] after_last;
+  wire    [   PORTS-1:0] request_after;
+  wire    [   PORTS-1:0] grant;
+  reg     [LOADER_W-1:0] grant_loader;
+  integer                loader;
 
   assign request = {ld_req_valid, st_wr_valid} & {PORTS{rst_n}};
-
-  // The port after the last one granted goes first
-  always @* begin
-    grant = {PORTS{1'b0}};
-    case (last_grant_reg)
-      3'b001: begin
-        if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
-        else if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
-        else if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
-      end
-      3'b010: begin
-        if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
-        else if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
-        else if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
-      end
-      default: begin
-        if (request[PORT_WRITE]) grant[PORT_WRITE] = 1'b1;
-        else if (request[PORT_LOAD0]) grant[PORT_LOAD0] = 1'b1;
-        else if (request[PORT_LOAD1]) grant[PORT_LOAD1] = 1'b1;
-      end
-    endcase
-  end
+  assign after_last = ~(last_grant_reg - 1'b1) & ~last_grant_reg;
+  assign request_after = request & after_last;
+  assign grant = (request_after != {PORTS{1'b0}}) ? (request_after & (~request_after + 1'b1))
+                                                  : (request & (~request + 1'b1));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_grant_reg <= 3'b100;
+      last_grant_reg <= {1'b1, {(PORTS - 1) {1'b0}}};
     end else if (grant != {PORTS{1'b0}}) begin
       last_grant_reg <= grant;
     end
   end
 
+  always @* begin
+    grant_loader = {LOADER_W{1'b0}};
+    for (loader = 0; loader < LOADERS; loader = loader + 1) begin
+      if (grant[loader+1]) begin
+        grant_loader = grant_loader | loader[LOADER_W-1:0];
+      end
+    end
+  end
+
   assign st_wr_ready  = grant[PORT_WRITE];
-  assign ld_req_ready = grant[PORT_LOAD1:PORT_LOAD0];
+  assign ld_req_ready = grant[PORTS-1:1];
 
   // ===========================================================================
   // Error injection
@@ -137,12 +134,13 @@ module tmg_llr_store (
   // ===========================================================================
   // RAM access
   // ===========================================================================
-  reg  [STORE_ADDR_W-1:0] ram_addr;
-  wire [ ROW_CHECK_W-1:0] write_check;
-  wire [  ROW_CODE_W-1:0] write_code;
-  wire [  ROW_CODE_W-1:0] ram_rdata;
-  wire                    ram_ce;
-  wire                    ram_we;
+  reg     [STORE_ADDR_W-1:0] ram_addr;
+  integer                    port;
+  wire    [ ROW_CHECK_W-1:0] write_check;
+  wire    [  ROW_CODE_W-1:0] write_code;
+  wire    [  ROW_CODE_W-1:0] ram_rdata;
+  wire                       ram_ce;
+  wire                       ram_we;
 
   tmg_secded_enc #(
       .DATA_W (ROW_DATA_W),
@@ -155,11 +153,11 @@ module tmg_llr_store (
   assign write_code = {write_check, st_wr_data} ^ (inject_arm ? inject_mask : {ROW_CODE_W{1'b0}});
 
   always @* begin
-    case (1'b1)
-      grant[PORT_LOAD0]: ram_addr = {ld_req_slot[0+:SLOT_W], ld_req_row[0+:ROW_W]};
-      grant[PORT_LOAD1]: ram_addr = {ld_req_slot[SLOT_W+:SLOT_W], ld_req_row[ROW_W+:ROW_W]};
-      default:           ram_addr = {st_wr_slot, st_wr_row};
-    endcase
+    ram_addr = {STORE_ADDR_W{grant[PORT_WRITE]}} & {st_wr_slot, st_wr_row};
+    for (port = 1; port < PORTS; port = port + 1) begin
+      ram_addr = ram_addr | ({STORE_ADDR_W{grant[port]}} &
+          {ld_req_slot[(port-1)*SLOT_W+:SLOT_W], ld_req_row[(port-1)*ROW_W+:ROW_W]});
+    end
   end
 
   assign ram_ce = (grant != {PORTS{1'b0}});
@@ -185,11 +183,11 @@ module tmg_llr_store (
   // The loader and address of each read follow the RAM and the decoder, so a
   // response leaves exactly STORE_RD_LATENCY cycles after its request.
   reg                    read_valid_reg;
-  reg                    read_loader_reg;
+  reg [    LOADER_W-1:0] read_loader_reg;
   reg [STORE_ADDR_W-1:0] read_addr_reg;
-  reg                    decode_loader_reg;
+  reg [    LOADER_W-1:0] decode_loader_reg;
   reg [STORE_ADDR_W-1:0] decode_addr_reg;
-  reg                    out_loader_reg;
+  reg [    LOADER_W-1:0] out_loader_reg;
   reg [STORE_ADDR_W-1:0] out_addr_reg;
 
   always @(posedge clk) begin
@@ -201,7 +199,7 @@ module tmg_llr_store (
   end
 
   always @(posedge clk) begin
-    read_loader_reg   <= grant[PORT_LOAD1];
+    read_loader_reg   <= grant_loader;
     read_addr_reg     <= ram_addr;
     decode_loader_reg <= read_loader_reg;
     decode_addr_reg   <= read_addr_reg;
@@ -239,16 +237,24 @@ module tmg_llr_store (
   // Responses and events
   // ===========================================================================
   wire [LOADERS-1:0] response_lane;
+  genvar lane;
 
   // Responses are gated with rst_n like the request side, so nothing leaves
   // in a reset cycle.
-  assign response_lane = {out_loader_reg, !out_loader_reg} & {LOADERS{decoded_valid && rst_n}};
+  generate
+    for (lane = 0; lane < LOADERS; lane = lane + 1) begin : g_response
+      localparam [LOADER_W-1:0] LANE_LOADER = lane;
+      assign response_lane[lane] = decoded_valid && rst_n && (out_loader_reg == LANE_LOADER);
+    end
+  endgenerate
+
   assign ld_rsp_valid = response_lane;
   assign ld_rsp_data = {LOADERS{decoded_data}};
   assign ld_rsp_corrected = response_lane & {LOADERS{decoded_corrected}};
   assign ld_rsp_uncorrectable = response_lane & {LOADERS{decoded_uncorrectable}};
 
   assign ecc_event_valid = rst_n && (decoded_corrected || decoded_uncorrectable);
+  assign ecc_event_loader = out_loader_reg;
   assign ecc_event_uncorrectable = rst_n && decoded_uncorrectable;
   assign ecc_event_addr = out_addr_reg;
   assign ecc_event_syndrome = decoded_syndrome;

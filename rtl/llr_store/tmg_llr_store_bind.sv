@@ -2,7 +2,8 @@
 // tmg_llr_store_bind.sv : checker bind of the channel LLR store
 // ---------------------------------------------------------------------------
 bind tmg_llr_store tmg_llr_store_chk #(
-    .RD_LATENCY(STORE_RD_LATENCY)
+    .RD_LATENCY(STORE_RD_LATENCY),
+    .LOADERS   (LOADERS)
 ) u_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -19,6 +20,7 @@ bind tmg_llr_store tmg_llr_store_chk #(
     .ld_rsp_corrected       (ld_rsp_corrected),
     .ld_rsp_uncorrectable   (ld_rsp_uncorrectable),
     .ecc_event_valid        (ecc_event_valid),
+    .ecc_event_loader       (ecc_event_loader),
     .ecc_event_uncorrectable(ecc_event_uncorrectable),
     .ram_ce                 (ram_ce),
     .ram_we                 (ram_we),

@@ -4,28 +4,30 @@
 `include "tmg_chk.svh"
 
 module tmg_llr_store_chk #(
-    parameter int RD_LATENCY = 3
+    parameter int RD_LATENCY = 3,
+    parameter int LOADERS = 3
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        st_wr_valid,
-    input logic        st_wr_ready,
-    input logic [ 2:0] st_wr_slot,
-    input logic [ 4:0] st_wr_row,
-    input logic [95:0] st_wr_data,
-    input logic [ 1:0] ld_req_valid,
-    input logic [ 1:0] ld_req_ready,
-    input logic [ 5:0] ld_req_slot,
-    input logic [ 9:0] ld_req_row,
-    input logic [ 1:0] ld_rsp_valid,
-    input logic [ 1:0] ld_rsp_corrected,
-    input logic [ 1:0] ld_rsp_uncorrectable,
-    input logic        ecc_event_valid,
-    input logic        ecc_event_uncorrectable,
-    input logic        ram_ce,
-    input logic        ram_we,
-    input logic        inject_arm,
-    input logic        inject_taken_pulse
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 st_wr_valid,
+    input logic                 st_wr_ready,
+    input logic [          2:0] st_wr_slot,
+    input logic [          4:0] st_wr_row,
+    input logic [         95:0] st_wr_data,
+    input logic [  LOADERS-1:0] ld_req_valid,
+    input logic [  LOADERS-1:0] ld_req_ready,
+    input logic [3*LOADERS-1:0] ld_req_slot,
+    input logic [5*LOADERS-1:0] ld_req_row,
+    input logic [  LOADERS-1:0] ld_rsp_valid,
+    input logic [  LOADERS-1:0] ld_rsp_corrected,
+    input logic [  LOADERS-1:0] ld_rsp_uncorrectable,
+    input logic                 ecc_event_valid,
+    input logic [          1:0] ecc_event_loader,
+    input logic                 ecc_event_uncorrectable,
+    input logic                 ram_ce,
+    input logic                 ram_we,
+    input logic                 inject_arm,
+    input logic                 inject_taken_pulse
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -76,19 +78,40 @@ module tmg_llr_store_chk #(
   assert property (disable iff (!checking)
     ((st_wr_ready && !st_wr_valid) || |(ld_req_ready & ~ld_req_valid)) == 1'b0);
 
-  // Round robin: a waiting request is taken within two cycles
+  // Round robin over the drain and the loaders: a request waits while at
+  // most one row of each other port is taken, three cycles in all
   a_write_served :
   assert property (disable iff (!checking)
-    rst_n && st_wr_valid && !st_wr_ready ##1 st_wr_valid && !st_wr_ready |=> st_wr_ready);
+    rst_n && st_wr_valid && !st_wr_ready ##1 st_wr_valid && !st_wr_ready ##1
+      st_wr_valid && !st_wr_ready |=> st_wr_ready);
+
+  // A port that has taken a row is passed over until every port that was
+  // waiting then has had its own
+  logic [LOADERS:0] port_valid;
+  logic [LOADERS:0] port_ready;
+
+  assign port_valid = {ld_req_valid, st_wr_valid};
+  assign port_ready = {ld_req_ready, st_wr_ready};
+
+  for (genvar taken = 0; taken <= LOADERS; taken++) begin : g_taken
+    for (genvar waiting = 0; waiting <= LOADERS; waiting++) begin : g_waiting
+      if (taken != waiting) begin : g_pair
+        a_no_overtake :
+        assert property (disable iff (!checking)
+          port_valid[taken] && port_ready[taken] && port_valid[waiting] |=>
+            !port_ready[taken] until port_ready[waiting]);
+      end
+    end
+  end
 
   a_reset_quiet :
-  assert property (!rst_n |-> !st_wr_ready && ld_req_ready == 2'b00 && ld_rsp_valid == 2'b00 &&
+  assert property (!rst_n |-> !st_wr_ready && ld_req_ready == '0 && ld_rsp_valid == '0 &&
       !ecc_event_valid);
 
   // ===========================================================================
   // Loader responses
   // ===========================================================================
-  for (genvar loader = 0; loader < 2; loader++) begin : g_loader
+  for (genvar loader = 0; loader < LOADERS; loader++) begin : g_loader
     a_request_hold :
     assert property (disable iff (!checking)
       rst_n && ld_req_valid[loader] && !ld_req_ready[loader] |=> ld_req_valid[loader] &&
@@ -99,7 +122,9 @@ module tmg_llr_store_chk #(
     a_request_served :
     assert property (disable iff (!checking)
       rst_n && ld_req_valid[loader] && !ld_req_ready[loader] ##1
+        ld_req_valid[loader] && !ld_req_ready[loader] ##1
         ld_req_valid[loader] && !ld_req_ready[loader] |=> ld_req_ready[loader]);
+
 
     a_response_follows :
     assert property (disable iff (!checking)
@@ -120,6 +145,14 @@ module tmg_llr_store_chk #(
   assert property (disable iff (!checking)
     ecc_event_valid == |(ld_rsp_corrected | ld_rsp_uncorrectable) &&
     ecc_event_uncorrectable == |ld_rsp_uncorrectable);
+
+  // The event names the loader whose response carries it
+  a_event_loader :
+  assert property (disable iff (!checking)
+    ecc_event_valid |-> ecc_event_loader < 2'(LOADERS) && ld_rsp_valid[ecc_event_loader]);
+
+  a_one_response :
+  assert property (disable iff (!checking) $onehot0(ld_rsp_valid));
 
   // ===========================================================================
   // Injection

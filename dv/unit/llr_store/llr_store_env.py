@@ -1,8 +1,8 @@
 # ---------------------------------------------------------------------------
 # llr_store_env.py : traffic and scoreboard for the channel LLR store
 # ---------------------------------------------------------------------------
-"""Drives the write port and both loaders of tmg_llr_store and predicts every
-response from the accepted order of accesses and the injected errors."""
+"""Drives the write port and the three loaders of tmg_llr_store and predicts
+every response from the accepted order of accesses and the injected errors."""
 
 from collections import deque
 
@@ -15,7 +15,10 @@ RD_LATENCY = 3
 ROWS = 256
 DATA_W = 96
 CODE_W = 104
-LOADERS = 2
+LOADERS = 3
+PORTS = LOADERS + 1
+# A waiting port is passed over at most once by each other port
+WAIT_BOUND = PORTS - 1
 
 # Hsiao (104,96) code of the store: data bit i has the column of base i // 8
 # rotated left by i mod 8, check bit j the unit column j.
@@ -38,9 +41,9 @@ def syndrome_of(positions):
 
 
 class StoreBench:
-    """Three random requesters around the store and a cycle-exact scoreboard."""
+    """Four random requesters around the store and a cycle-exact scoreboard."""
 
-    def __init__(self, dut, rng, write_rate=0.5, load_rate=(0.5, 0.5), budget=100_000):
+    def __init__(self, dut, rng, write_rate=0.5, load_rate=(0.5,) * LOADERS, budget=100_000):
         self.dut = dut
         self.rng = rng
         self.write_rate = write_rate
@@ -53,10 +56,13 @@ class StoreBench:
         self.expect = deque()
         self.events = deque()
         self.writes = deque()
-        self.loads = [deque(), deque()]
-        self.wait = [0, 0, 0]
-        self.max_wait = [0, 0, 0]
-        self.responses = [0, 0]
+        self.loads = [deque() for _ in range(LOADERS)]
+        self.wait = [0] * PORTS
+        self.max_wait = [0] * PORTS
+        self.responses = [0] * LOADERS
+        self.event_loaders = [0] * LOADERS
+        self.passed_by = [set() for _ in range(PORTS)]
+        self.writes_taken = 0
         self.corrected = 0
         self.uncorrectable = 0
         self.running = False
@@ -92,8 +98,9 @@ class StoreBench:
         # keeps its contents.
         self.expect.clear()
         self.writes.clear()
-        self.loads = [deque(), deque()]
-        self.wait = [0, 0, 0]
+        self.loads = [deque() for _ in range(LOADERS)]
+        self.wait = [0] * PORTS
+        self.passed_by = [set() for _ in range(PORTS)]
         self.dut.st_wr_valid.value = 0
         self.dut.ld_req_valid.value = 0
         # Reset also clears the injection register
@@ -129,9 +136,23 @@ class StoreBench:
         if accepted > 1:
             self.fail(f"{accepted} accesses accepted in one cycle")
 
-        # Waiting times (round robin bounds them at two cycles)
-        for port, (valid, ready) in enumerate(
-                [(wr_valid, wr_ready)] + [((ld_valid >> i) & 1, (ld_ready >> i) & 1) for i in range(2)]):
+        # Waiting times, and the order of grants for the round-robin check
+        ports = [(wr_valid, wr_ready)] + [((ld_valid >> i) & 1, (ld_ready >> i) & 1)
+                                          for i in range(LOADERS)]
+        # Round robin: no port takes two rows while another one waits, and a
+        # row is taken in every cycle with a request
+        granted = [port for port, (valid, ready) in enumerate(ports) if valid and ready]
+        if not granted and any(valid for valid, _ in ports):
+            self.fail("requests waiting and no row taken")
+        for port, (valid, ready) in enumerate(ports):
+            if not valid or ready:
+                self.passed_by[port] = set()
+                continue
+            for other in granted:
+                if other in self.passed_by[port]:
+                    self.fail(f"port {other} took a second row while port {port} waited")
+                self.passed_by[port].add(other)
+        for port, (valid, ready) in enumerate(ports):
             if valid and not ready:
                 self.wait[port] += 1
                 self.max_wait[port] = max(self.max_wait[port], self.wait[port])
@@ -155,6 +176,7 @@ class StoreBench:
                 self.arm_driven = False
             self.flips[address] = flips
             self.writes.popleft()
+            self.writes_taken += 1
 
         # Load accepted: the response is due RD_LATENCY cycles later
         for loader in range(LOADERS):
@@ -174,7 +196,7 @@ class StoreBench:
             self.fail("two responses due in one cycle")
         want_valid = (1 << due[0][1]) if due else 0
         if rsp_valid != want_valid:
-            self.fail(f"ld_rsp_valid {rsp_valid:02b}, expected {want_valid:02b}")
+            self.fail(f"ld_rsp_valid {rsp_valid:03b}, expected {want_valid:03b}")
         event_valid = int(dut.ecc_event_valid.value)
         if not due:
             if event_valid:
@@ -203,11 +225,12 @@ class StoreBench:
             self.fail(f"row {address}: ecc_event_valid {event_valid}, expected {want_event}")
         if want_event and event_valid:
             fields = (int(dut.ecc_event_uncorrectable.value), int(dut.ecc_event_addr.value),
-                      int(dut.ecc_event_syndrome.value))
-            if fields != (want_uncorrectable, address, syndrome):
-                self.fail(f"row {address}: event {fields}, expected "
-                          f"{(want_uncorrectable, address, syndrome)}")
+                      int(dut.ecc_event_syndrome.value), int(dut.ecc_event_loader.value))
+            if fields != (want_uncorrectable, address, syndrome, loader):
+                self.fail(f"row {address}: event (uncorrectable, address, syndrome, loader) "
+                          f"{fields}, expected {(want_uncorrectable, address, syndrome, loader)}")
             self.events.append(fields)
+            self.event_loaders[loader] += 1
 
     def _drive(self):
         dut = self.dut

@@ -6,7 +6,9 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from llr_store_env import CODE_W, DATA_W, ROWS, StoreBench
+from llr_store_env import CODE_W, DATA_W, LOADERS, PORTS, ROWS, WAIT_BOUND, StoreBench
+
+LOADER_NAMES = ("SCL0", "BP", "SCL1")
 
 
 async def run_traffic(bench, cycles):
@@ -16,39 +18,75 @@ async def run_traffic(bench, cycles):
 
 
 # ---------------------------------------------------------------------------
-# Random traffic on all three ports
+# Random traffic on the drain and the three loaders
 # ---------------------------------------------------------------------------
 @cocotb.test()
-@cocotb.parametrize(load=["light", "heavy"])
+@cocotb.parametrize(load=["light", "heavy", "uneven"])
 async def test_random_traffic(dut, load):
-    rng = random.Random(10 if load == "light" else 11)
-    rates = (0.3, (0.3, 0.3)) if load == "light" else (1.0, (1.0, 1.0))
+    rng = random.Random({"light": 10, "heavy": 11, "uneven": 12}[load])
+    rates = {"light": (0.3, (0.3, 0.3, 0.3)), "heavy": (1.0, (1.0, 1.0, 1.0)),
+             "uneven": (0.8, (0.1, 0.9, 0.5))}[load]
     bench = StoreBench(dut, rng, write_rate=rates[0], load_rate=rates[1])
     await bench.start()
     await bench.fill()
     await run_traffic(bench, 3000)
-    assert min(bench.responses) > 300, f"responses {bench.responses}"
-    assert max(bench.max_wait) <= 2, f"longest waits {bench.max_wait}"
+    assert min(bench.responses) > 100, f"responses {bench.responses}"
+    assert max(bench.max_wait) <= WAIT_BOUND, f"longest waits {bench.max_wait}"
     assert bench.corrected == 0 and bench.uncorrectable == 0
     dut._log.info("responses %s, longest waits %s", bench.responses, bench.max_wait)
 
 
 @cocotb.test()
 async def test_round_robin(dut):
+    """The drain and the three loaders all waiting: each takes one row in
+    four cycles, and none waits more than three."""
     rng = random.Random(20)
-    bench = StoreBench(dut, rng, write_rate=1.0, load_rate=(1.0, 1.0))
+    bench = StoreBench(dut, rng, write_rate=1.0, load_rate=(1.0,) * LOADERS)
     await bench.start()
     await bench.fill()
     writes_before = len(bench.memory)
     bench.running = True
     start = bench.responses[:]
-    await bench.cycles(300)
+    start_writes = bench.writes_taken
+    await bench.cycles(400)
     await bench.quiesce()
-    served = [bench.responses[i] - start[i] for i in range(2)]
-    # every port gets one access in three cycles when all three wait
-    assert all(95 <= count <= 105 for count in served), f"loads served {served}"
-    assert max(bench.max_wait) == 2, f"longest waits {bench.max_wait}"
+    served = [bench.responses[i] - start[i] for i in range(LOADERS)]
+    served.append(bench.writes_taken - start_writes)
+    assert all(95 <= count <= 105 for count in served), f"rows served (loaders, drain) {served}"
+    assert max(bench.max_wait) == WAIT_BOUND, f"longest waits {bench.max_wait}"
     assert writes_before == ROWS
+
+
+@cocotb.test()
+async def test_wait_bound_each_loader(dut):
+    """Each port in turn offers two rows back to back while the other three
+    stream, joining in every arbitration state: a row is taken after at most
+    three rows of the others, and the second row waits exactly that long."""
+    rng = random.Random(25)
+    bench = StoreBench(dut, rng, write_rate=0.0, load_rate=(0.0,) * LOADERS)
+    await bench.start()
+    await bench.fill()
+    waits = {}
+    for port in range(PORTS):
+        for phase in range(PORTS):
+            # others stream, the port under test joins after `phase` cycles
+            bench.write_rate = 0.0 if port == 0 else 1.0
+            bench.load_rate = [0.0 if port == loader + 1 else 1.0 for loader in range(LOADERS)]
+            bench.running = True
+            await bench.cycles(phase + 5)
+            for _ in range(2):
+                if port == 0:
+                    bench.writes.append((rng.randrange(ROWS), rng.getrandbits(DATA_W)))
+                else:
+                    bench.loads[port - 1].append(rng.choice(list(bench.memory)))
+            bench.max_wait[port] = 0
+            await bench.cycles(12)
+            waits[(port, phase)] = bench.max_wait[port]
+            await bench.quiesce()
+    assert max(waits.values()) <= WAIT_BOUND, f"waits {waits}"
+    assert max(waits.values()) == WAIT_BOUND, f"the bound was never reached: {waits}"
+    dut._log.info("longest wait of each port: %s",
+                  [max(w for (p, _), w in waits.items() if p == port) for port in range(PORTS)])
 
 
 # ---------------------------------------------------------------------------
@@ -62,7 +100,7 @@ async def test_single_error_positions(dut):
     await bench.fill()
     for position in range(CODE_W):
         address = rng.randrange(ROWS)
-        loader = position % 2
+        loader = position % LOADERS
         await bench.arm(False, position, rng.randrange(256))
         await bench.write_row(address, rng.getrandbits(DATA_W))
         assert bench.flips[address] == [position]
@@ -70,9 +108,12 @@ async def test_single_error_positions(dut):
         # the arm is consumed: the next write of the row is clean
         await bench.write_row(address, rng.getrandbits(DATA_W))
         assert bench.flips[address] == []
-        await bench.read_row(address, 1 - loader)
+        await bench.read_row(address, (loader + 1) % LOADERS)
     assert bench.corrected == CODE_W and bench.uncorrectable == 0
     assert len(bench.events) == CODE_W
+    # the event names the loader that read the row, for each of the three
+    assert all(count >= CODE_W // LOADERS for count in bench.event_loaders), \
+        f"events per loader {bench.event_loaders}"
 
 
 # ---------------------------------------------------------------------------
@@ -90,9 +131,9 @@ async def test_double_errors(dut):
         address = rng.randrange(ROWS)
         await bench.arm(True, first, second)
         await bench.write_row(address, rng.getrandbits(DATA_W))
-        await bench.read_row(address, rng.randrange(2))
+        await bench.read_row(address, rng.randrange(LOADERS))
         # read twice: the error stays in the RAM until the row is rewritten
-        await bench.read_row(address, rng.randrange(2))
+        await bench.read_row(address, rng.randrange(LOADERS))
     uncorrectable_pairs = [pair for pair in pairs if pair[0] != pair[1] and max(pair) < CODE_W]
     assert bench.uncorrectable == 2 * len(uncorrectable_pairs)
     # one flip in range counts as a single error
@@ -106,7 +147,7 @@ async def test_double_errors(dut):
 @cocotb.test()
 async def test_inject_under_traffic(dut):
     rng = random.Random(50)
-    bench = StoreBench(dut, rng, write_rate=0.4, load_rate=(0.6, 0.6))
+    bench = StoreBench(dut, rng, write_rate=0.4, load_rate=(0.6, 0.6, 0.6))
     await bench.start()
     await bench.fill()
     bench.running = True
@@ -125,6 +166,7 @@ async def test_inject_under_traffic(dut):
     assert bench.corrected + bench.uncorrectable == len(bench.events)
     assert bench.corrected > 20 and bench.uncorrectable > 5, \
         f"corrected {bench.corrected}, uncorrectable {bench.uncorrectable}"
+    assert min(bench.event_loaders) > 0, f"events per loader {bench.event_loaders}"
 
 
 # ---------------------------------------------------------------------------
@@ -133,7 +175,7 @@ async def test_inject_under_traffic(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     rng = random.Random(60)
-    bench = StoreBench(dut, rng, write_rate=0.7, load_rate=(0.7, 0.7))
+    bench = StoreBench(dut, rng, write_rate=0.7, load_rate=(0.7, 0.7, 0.7))
     await bench.start()
     await bench.fill()
     for _ in range(6):
@@ -147,10 +189,10 @@ async def test_reset_mid_traffic(dut):
             assert int(dut.st_wr_ready.value) == 0 and int(dut.ld_req_ready.value) == 0
             assert int(dut.ld_rsp_valid.value) == 0 and int(dut.ecc_event_valid.value) == 0
         await bench.reset(1)
-        # a write and both loads offered in the first cycle after reset
+        # a write and every load offered in the first cycle after reset
         bench.writes.append((rng.randrange(ROWS), rng.getrandbits(DATA_W)))
-        bench.loads[0].append(rng.choice(list(bench.memory)))
-        bench.loads[1].append(rng.choice(list(bench.memory)))
+        for loader in range(LOADERS):
+            bench.loads[loader].append(rng.choice(list(bench.memory)))
         bench._drive()
         await bench.quiesce()
     await run_traffic(bench, 300)
@@ -169,10 +211,10 @@ async def test_read_after_write(dut):
         address = rng.randrange(ROWS)
         # the order of acceptance decides which data each load returns
         bench.writes.append((address, rng.getrandbits(DATA_W)))
-        bench.loads[0].append(address)
-        bench.loads[1].append(address)
-        await bench.cycles(rng.randrange(3))
+        for loader in range(LOADERS):
+            bench.loads[loader].append(address)
+        await bench.cycles(rng.randrange(4))
         bench.writes.append((address, rng.getrandbits(DATA_W)))
-        bench.loads[rng.randrange(2)].append(address)
+        bench.loads[rng.randrange(LOADERS)].append(address)
         await bench.quiesce()
-    assert sum(bench.responses) == 300
+    assert sum(bench.responses) == 100 * (LOADERS + 1)
