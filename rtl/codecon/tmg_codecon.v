@@ -84,35 +84,21 @@ module tmg_codecon (
   // ===========================================================================
   // Arbitration
   // ===========================================================================
-  // The two requesters alternate when both wait. A granted request is
-  // registered and the build starts in the next cycle.
+  // Decode builds go first, so a UCI request waits while the scheduler holds
+  // one. A granted request is registered and the build starts in the next
+  // cycle.
   reg busy_reg;
   reg start_reg;
-  reg uci_priority_reg;
-  wire grant_sched;
-  wire grant_uci;
   wire accept_sched;
   wire accept_uci;
   wire accept;
 
   // Gated by rst_n, because the registers see the reset one cycle late
-  assign grant_sched = cc_req_valid && (!uci_cc_req_valid || !uci_priority_reg);
-  assign grant_uci = uci_cc_req_valid && (!cc_req_valid || uci_priority_reg);
-  assign cc_req_ready = rst_n && !busy_reg && grant_sched;
-  assign uci_cc_req_ready = rst_n && !busy_reg && grant_uci;
+  assign cc_req_ready = rst_n && !busy_reg;
+  assign uci_cc_req_ready = rst_n && !busy_reg && !cc_req_valid;
   assign accept_sched = cc_req_valid && cc_req_ready;
   assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
   assign accept = accept_sched || accept_uci;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      uci_priority_reg <= 1'b0;
-    end else if (accept_sched) begin
-      uci_priority_reg <= 1'b1;
-    end else if (accept_uci) begin
-      uci_priority_reg <= 1'b0;
-    end
-  end
 
   // ===========================================================================
   // Request

@@ -169,18 +169,29 @@ module tmg_codecon_chk (
       && ({5'd0, uci_cc_req_k} <= (16'd1 << uci_cc_req_log2n))
       && ({3'd0, uci_cc_req_k} <= uci_cc_req_e) && (uci_cc_req_e <= 14'd8192));
 
+  // Decode targets only on the scheduler's port
+  a_request_target :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      cc_req_valid |-> (cc_req_target == CC_TARGET_SCL) || (cc_req_target == CC_TARGET_BP)
+      || (cc_req_target == CC_TARGET_SCL1));
+
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      !(cc_req_ready && uci_cc_req_ready));
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n) !(accept_sched && accept_uci));
 
-  // Alternation while both wait
-  a_fair_sched :
+  // Decode builds before UCI builds
+  a_decode_first :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      accept_sched && uci_cc_req_valid |=> !accept_sched until accept_uci);
+      uci_cc_req_ready |-> !cc_req_valid);
 
-  a_fair_uci :
+  // A free unit takes the waiting request at once
+  a_decode_taken :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      accept_uci && cc_req_valid |=> !accept_uci until accept_sched);
+      cc_req_valid && (!busy || cc_done_pulse || uci_cc_done_pulse) |-> cc_req_ready);
+
+  a_uci_taken :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      uci_cc_req_valid && !cc_req_valid && (!busy || cc_done_pulse || uci_cc_done_pulse)
+      |-> uci_cc_req_ready);
 
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
@@ -194,6 +205,11 @@ module tmg_codecon_chk (
 
   a_write_target :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n) tbl_valid |-> tbl_target == target);
+
+  // The UCI target marks exactly the UCI builds
+  a_write_routing :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      tbl_valid |-> ((tbl_target == CC_TARGET_UCI) == uci));
 
   // Decode builds write frozen, info and constant words, UCI builds frozen
   // and PC words

@@ -21,7 +21,11 @@ TBL_FROZEN = 0
 TBL_INFO = 1
 TBL_CONST = 2
 TBL_PC = 3
+CC_TARGET_SCL0 = 0
+CC_TARGET_BP = 1
 CC_TARGET_UCI = 2
+CC_TARGET_SCL1 = 3
+DECODE_TARGETS = (CC_TARGET_SCL0, CC_TARGET_BP, CC_TARGET_SCL1)
 PC_VALID_BIT = 32
 PARITY_BITS = 24
 BUILD_LIMIT = 240
@@ -128,6 +132,8 @@ class Bench:
         self.uci_current = None
         self.grants = []
         self.builds = []
+        self.decode_waits = []
+        self.decode_since = None
         self.open_build = None
         self.reset_cycles = 0
         self.cycles_in_reset = 0
@@ -181,6 +187,7 @@ class Bench:
             self.dut.rst_n.value = 0 if self.reset_cycles else 1
         if self.current is None and self.queue and self.queue[0][0] <= self.cycle:
             self.current = self.queue.pop(0)[1]
+            self.decode_since = self.cycle
         if self.current is not None:
             self.drive(self.current)
         else:
@@ -254,6 +261,11 @@ class Bench:
         if sched_taken or uci_taken:
             assert self.open_build is None, "request accepted during a build"
             both_waiting = self.current is not None and self.uci_current is not None
+            # decode builds go before UCI builds
+            assert not (uci_taken and self.current is not None), (
+                f"UCI build {self.uci_current} granted while {self.current} waited")
+            if sched_taken:
+                self.decode_waits.append(self.cycle - self.decode_since)
             request = self.current if sched_taken else self.uci_current
             self.open_build = Build(request, self.cycle)
             self.grants.append(("uci" if uci_taken else "sched", both_waiting))

@@ -6,8 +6,8 @@ import random
 
 import cocotb
 
-from codecon_env import (BUILD_LIMIT, JOB_DCI, JOB_PBCH, Bench, Request, check_build,
-                         rate_matching_mode)
+from codecon_env import (BUILD_LIMIT, CC_TARGET_SCL1, DECODE_TARGETS, JOB_DCI, JOB_PBCH, Bench,
+                         Request, check_build, rate_matching_mode)
 
 DCI_K = range(36, 165)
 
@@ -118,6 +118,27 @@ async def test_n512_cycles(dut):
 
 
 @cocotb.test()
+async def test_targets(dut):
+    """The same codes built for SCL0, BP and SCL1 in turn: each build goes out
+    with its own target and the three table sets are equal."""
+    rng = random.Random(5)
+    codes = [Request(JOB_DCI, 9, 164, 432), Request(JOB_PBCH, 9, 56, 864),
+             Request(JOB_DCI, 5, 30, 31), Request(JOB_DCI, 8, 64, 216)]
+    codes += [Request(JOB_DCI, 7, k, rng.randint(k, 300)) for k in rng.sample(range(36, 129), 4)]
+    requests = [Request(code.job_type, code.log2n, code.k, code.e, target=target)
+                for code in codes for target in (CC_TARGET_SCL1,) + DECODE_TARGETS]
+    bench = await run_builds(dut, requests)
+    assert [build.request.target for build in bench.builds] == [r.target for r in requests]
+    for index in range(0, len(bench.builds), 4):
+        group = bench.builds[index:index + 4]
+        for build in group[1:]:
+            assert (build.frozen, build.info, build.constant) == (
+                group[0].frozen, group[0].info, group[0].constant), (
+                f"{build.request}: tables differ from target {group[0].request.target}")
+    dut._log.info("%d codes built for targets SCL1, SCL0, BP and SCL1", len(codes))
+
+
+@cocotb.test()
 async def test_random_back_to_back(dut):
     """Random codes with random gaps, including a request in the done cycle."""
     rng = random.Random(7)
@@ -128,7 +149,7 @@ async def test_random_back_to_back(dut):
         k = 56 if job_type == JOB_PBCH else rng.randint(36, min(164, 1 << log2n))
         e = rng.choice([rng.randint(k, 1 << log2n), rng.randint(1 << log2n, 8192),
                         rng.randint(k, 2 * k)])
-        requests.append(Request(job_type, log2n, k, e, target=rng.randint(0, 2)))
+        requests.append(Request(job_type, log2n, k, e, target=rng.choice(DECODE_TARGETS)))
     await run_builds(dut, requests, gaps=[0, 0, 0, 1, 5, 60, 190, 230], seed=3)
 
 

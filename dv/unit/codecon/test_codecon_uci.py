@@ -6,7 +6,7 @@ import random
 
 import cocotb
 
-from codecon_env import (JOB_DCI, Bench, Request, check_build, uci_request)
+from codecon_env import (DECODE_TARGETS, JOB_DCI, Bench, Request, check_build, uci_request)
 from tmg_model import uci as uci_model
 
 UCI_BUILD_LIMIT = 1000
@@ -118,7 +118,8 @@ async def test_uci_cycles_n1024(dut):
 
 @cocotb.test()
 async def test_uci_beside_scheduler(dut):
-    """Both requesters at once: every build is right and grants alternate."""
+    """Both requesters at once: every build is right, and whenever both wait
+    the decode build goes first."""
     rng = random.Random(9)
     uci_requests = []
     while len(uci_requests) < 60:
@@ -132,19 +133,54 @@ async def test_uci_beside_scheduler(dut):
         k = rng.randint(36, 164)
         log2n = rng.randint(max(6, k.bit_length()), 9)
         e = rng.choice([rng.randint(k, 1 << log2n), rng.randint(1 << log2n, 8192)])
-        decode.append((cycle, Request(JOB_DCI, log2n, k, e, target=rng.randint(0, 1))))
+        decode.append((cycle, Request(JOB_DCI, log2n, k, e, target=rng.choice(DECODE_TARGETS))))
         cycle += rng.choice([0, 0, 1, 30, 90])
     bench = await run(dut, uci_requests, seed=4, gaps=[0, 0, 1, 40, 120], decode=decode)
-    contested = 0
-    for index in range(1, len(bench.grants)):
-        source, both = bench.grants[index]
-        previous, _ = bench.grants[index - 1]
-        if both:
-            contested += 1
-            assert source != previous, (
-                f"grant {index}: {source} granted twice in a row while the other waited")
-    dut._log.info("%d grants, %d with both requesters waiting", len(bench.grants), contested)
-    assert contested >= 10
+    contested = [source for source, both in bench.grants if both]
+    assert contested and set(contested) == {"sched"}, (
+        f"grants with both requesters waiting: {contested}")
+    dut._log.info("%d grants, %d with both requesters waiting", len(bench.grants), len(contested))
+    assert len(contested) >= 10
+
+
+@cocotb.test()
+async def test_decode_before_uci(dut):
+    """A UCI request waits while decode requests keep arriving, and a decode
+    request waits for the build in progress only, UCI builds of N = 1,024
+    included. The UCI build runs once no decode request is left."""
+    rng = random.Random(17)
+    bench = Bench(dut, watchdog_cycles=40000)
+    await bench.start()
+    uci = [uci_request(1706, 8192, 10), uci_request(19, 400, 10), uci_request(500, 1024, 10)]
+    for trial, first in enumerate(uci):
+        start = bench.cycle + 1
+        # a UCI build in progress when the decode requests arrive
+        bench.request(first, start)
+        while bench.open_build is None:
+            await bench.step()
+        second = uci[(trial + 1) % len(uci)]
+        bench.request(second, bench.cycle + 1)
+        cycle = bench.cycle + rng.randint(1, 8)
+        decode_count = 12
+        for index in range(decode_count):
+            k = rng.randint(36, 164)
+            log2n = rng.randint(max(6, k.bit_length()), 9)
+            target = DECODE_TARGETS[index % len(DECODE_TARGETS)]
+            bench.request(Request(JOB_DCI, log2n, k, rng.randint(k, 1024), target=target), cycle)
+            cycle += rng.choice([0, 1, 5])
+        await bench.run_until_idle()
+        builds = [build for build in bench.builds if build.accepted >= start]
+        order = ["uci" if build.is_uci else "decode" for build in builds]
+        assert order == ["uci"] + ["decode"] * decode_count + ["uci"], (
+            f"trial {trial}: build order {order}")
+        for build in builds:
+            check_build(build)
+    longest_uci = max(build.cycles for build in bench.builds if build.is_uci)
+    longest_wait = max(bench.decode_waits)
+    dut._log.info("longest decode wait %d cycles, longest UCI build %d cycles",
+                  longest_wait, longest_uci)
+    assert longest_wait <= longest_uci + 1, (
+        f"a decode request waited {longest_wait} cycles, longer than one build")
 
 
 @cocotb.test()
