@@ -39,6 +39,7 @@ module tmg_regs (
     wdog_bp,
     wdog_scl,
     wdog_uci,
+    scl_enable,
     ecc_inject,
     clear_corr_pulse,
     clear_uncorr_pulse,
@@ -110,6 +111,7 @@ module tmg_regs (
   output wire [19:0] wdog_bp;
   output wire [19:0] wdog_scl;
   output wire [19:0] wdog_uci;
+  output wire [SCL_EN_W-1:0] scl_enable;
   output wire [31:0] ecc_inject;
   output wire clear_corr_pulse;
   output wire clear_uncorr_pulse;
@@ -185,6 +187,7 @@ module tmg_regs (
   wire hit_status;
   wire hit_irq_status;
   wire hit_irq_enable;
+  wire hit_scl_en;
   wire hit_hp_base_lo;
   wire hit_hp_base_hi;
   wire hit_hp_size;
@@ -220,6 +223,7 @@ module tmg_regs (
   assign hit_status = aligned && (s_apb_paddr == REG_STATUS);
   assign hit_irq_status = aligned && (s_apb_paddr == REG_IRQ_STATUS);
   assign hit_irq_enable = aligned && (s_apb_paddr == REG_IRQ_ENABLE);
+  assign hit_scl_en = aligned && (s_apb_paddr == REG_SCL_EN);
   assign hit_hp_base_lo = aligned && (s_apb_paddr == REG_HP_BASE_LO);
   assign hit_hp_base_hi = aligned && (s_apb_paddr == REG_HP_BASE_HI);
   assign hit_hp_size = aligned && (s_apb_paddr == REG_HP_SIZE);
@@ -250,7 +254,7 @@ module tmg_regs (
   assign hit_wdog_exp = aligned && (s_apb_paddr == REG_WDOG_EXP);
 
   assign mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
-      hit_hp_base_lo || hit_hp_base_hi || hit_hp_size || hit_hp_pi || hit_hp_ci ||
+      hit_scl_en || hit_hp_base_lo || hit_hp_base_hi || hit_hp_size || hit_hp_pi || hit_hp_ci ||
       hit_np_base_lo || hit_np_base_hi || hit_np_size || hit_np_pi || hit_np_ci ||
       hit_cq_base_lo || hit_cq_base_hi || hit_cq_size || hit_cq_pi || hit_cq_ci ||
       hit_bp_shift || hit_bp_stable || hit_bp_osc || hit_bp_noprog || hit_wdog_bp ||
@@ -462,6 +466,29 @@ module tmg_regs (
   end
 
   // ===========================================================================
+  // SCL engine enables
+  // ===========================================================================
+  // A write that would clear both bits leaves SCL0 enabled, so the register
+  // never holds 2'b00.
+  reg [SCL_EN_W-1:0] scl_enable_reg;
+  reg [SCL_EN_W-1:0] scl_enable_written;
+
+  always @(*) begin
+    scl_enable_written = s_apb_pwdata[SCL_EN_W-1:0];
+    if (scl_enable_written == {SCL_EN_W{1'b0}}) begin
+      scl_enable_written[SCL_EN_SCL0_BIT] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scl_enable_reg <= SCL_EN_RESET;
+    end else if (write_ok && hit_scl_en && s_apb_pstrb[0]) begin
+      scl_enable_reg <= scl_enable_written;
+    end
+  end
+
+  // ===========================================================================
   // Read-write registers
   // ===========================================================================
   always @(posedge clk) begin
@@ -610,6 +637,7 @@ module tmg_regs (
       end
       hit_irq_status:   read_data = {24'd0, irq_status_reg};
       hit_irq_enable:   read_data = {24'd0, irq_enable_reg};
+      hit_scl_en:       read_data = {{(32 - SCL_EN_W) {1'b0}}, scl_enable_reg};
       hit_hp_base_lo:   read_data = {hp_base_lo_reg, 6'd0};
       hit_hp_base_hi:   read_data = {{(32 - HI_W) {1'b0}}, hp_base_hi_reg};
       hit_hp_size:      read_data = {21'd0, hp_size_reg};
@@ -704,6 +732,7 @@ module tmg_regs (
   assign wdog_bp       = wdog_bp_reg;
   assign wdog_scl      = wdog_scl_reg;
   assign wdog_uci      = wdog_uci_reg;
+  assign scl_enable    = scl_enable_reg;
   assign ecc_inject    = ecc_inject_reg;
   assign irq           = irq_reg && rst_n;
 

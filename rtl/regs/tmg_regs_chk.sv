@@ -35,13 +35,15 @@ module tmg_regs_chk (
     input logic        clear_internal_pulse,
     input logic        clear_wdog_pulse,
     input logic        inject_clear_pulse,
-    input logic [31:0] ecc_inject
+    input logic [31:0] ecc_inject,
+    input logic [ 1:0] scl_enable
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
   default disable iff (!chk_armed);
 
   localparam logic [11:0] ADDR_CTRL = 12'h004;
+  localparam logic [11:0] ADDR_SCL_EN = 12'h014;
   localparam logic [11:0] ADDR_ECC_CORR = 12'h0A0;
   localparam logic [11:0] ADDR_ECC_UNCORR = 12'h0A4;
   localparam logic [11:0] ADDR_ECC_FIRST = 12'h0A8;
@@ -190,5 +192,32 @@ module tmg_regs_chk (
   assert property (@(posedge clk) rst_n && inject_clear_pulse && !(in_write(
       ADDR_ECC_INJECT
   ) && pstrb[0]) |=> !ecc_inject[0]);
+
+  // ===========================================================================
+  // SCL engine enables
+  // ===========================================================================
+  function automatic logic [1:0] scl_enable_written(logic [1:0] data);
+    return (data == 2'b00) ? 2'b01 : data;
+  endfunction
+
+  logic scl_enable_write;
+
+  assign scl_enable_write = psel && penable && pwrite && paddr == ADDR_SCL_EN && pstrb[0];
+
+  a_scl_enable_reset :
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) $past(
+      !rst_n
+  ) |-> scl_enable == 2'b11);
+
+  a_scl_enable_never_zero :
+  assert property (@(posedge clk) scl_enable != 2'b00);
+
+  a_scl_enable_write :
+  assert property (@(posedge clk) rst_n && scl_enable_write |=> scl_enable == scl_enable_written(
+      $past(pwdata[1:0])
+  ));
+
+  a_scl_enable_held :
+  assert property (@(posedge clk) rst_n && !scl_enable_write |=> $stable(scl_enable));
 
 endmodule

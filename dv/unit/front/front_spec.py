@@ -19,6 +19,7 @@ REGISTERS = {
     "STATUS": (0x008, "RO", 0, 0),
     "IRQ_STATUS": (0x00C, "W1C", 0, 0x000000FF),
     "IRQ_ENABLE": (0x010, "RW", 0, 0x000000FF),
+    "SCL_EN": (0x014, "RW", 0x3, 0x00000003),
     "HP_BASE_LO": (0x020, "RW", 0, 0xFFFFFFC0),
     "HP_BASE_HI": (0x024, "RW", 0, 0x000000FF),
     "HP_SIZE": (0x028, "RW", 0, 0x000007FF),

@@ -15,6 +15,8 @@ from front_spec import (
 )
 
 SEED = 11
+SCL_EN_SCL0 = 0x1
+SCL_EN_SCL1 = 0x2
 
 # Inputs that the register file shows in its read-only registers
 STATE_INPUTS = ("hp_busy", "np_busy", "hp_drained", "np_drained", "halted", "fatal", "cq_full",
@@ -55,6 +57,9 @@ class RegisterModel:
         byte_mask = sum(0xFF << (8 * lane) for lane in range(4) if (strb >> lane) & 1)
         old = self.values[name]
         self.values[name] = ((old & ~byte_mask) | (data & byte_mask)) & mask
+        # SCL_EN never holds two zeros: such a write leaves SCL0 enabled
+        if name == "SCL_EN" and self.values[name] == 0:
+            self.values[name] = SCL_EN_SCL0
 
 
 # ---------------------------------------------------------------------------
@@ -197,7 +202,7 @@ async def test_byte_strobes(dut):
     apb, watchdog = await start(dut, 20000)
     rng = random.Random(SEED + 1)
     model = RegisterModel()
-    names = ["IRQ_ENABLE", "HP_BASE_LO", "HP_BASE_HI", "NP_BASE_LO", "CQ_BASE_LO", "BP_SHIFT",
+    names = ["IRQ_ENABLE", "SCL_EN", "HP_BASE_LO", "HP_BASE_HI", "NP_BASE_LO", "CQ_BASE_LO", "BP_SHIFT",
              "BP_STABLE", "BP_OSC", "BP_NOPROG", "WDOG_BP", "WDOG_SCL", "WDOG_UCI", "ECC_INJECT"]
     for _ in range(60):
         name = rng.choice(names)
@@ -226,6 +231,78 @@ async def test_byte_strobes(dut):
 
 
 # ---------------------------------------------------------------------------
+# SCL engine enables
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_scl_enable(dut):
+    """SCL_EN is written with PSTRB[0] only, a write that would clear both
+    bits leaves SCL0 enabled, reserved bits read 0, and the scl_enable port
+    follows the register from the cycle after the write."""
+    apb, watchdog = await start(dut, 20000)
+    address = addr("SCL_EN")
+
+    async def check(expected, what):
+        got = await apb.read(address)
+        assert got == expected, f"{what}: SCL_EN reads {got:#x}, expected {expected:#x}"
+        assert read(dut.scl_enable) == expected, (
+            f"{what}: scl_enable port {read(dut.scl_enable):#x}, expected {expected:#x}")
+
+    await check(0x3, "reset")
+    cases = (
+        (0x2, 0x1, 0x2, "SCL1 only"),
+        (0x0, 0x1, 0x1, "both cleared from SCL1 only"),
+        (0x3, 0x1, 0x3, "both enabled"),
+        (0x0, 0x1, 0x1, "both cleared from both enabled"),
+        (0x0, 0xF, 0x1, "both cleared, every strobe"),
+        (0x2, 0xF, 0x2, "SCL1 only, every strobe"),
+        (0x1, 0x1, 0x1, "SCL0 only"),
+        (0x3, 0xE, 0x1, "no PSTRB[0]"),
+        (0x0, 0xE, 0x1, "zero without PSTRB[0] from SCL0 only"),
+        (0x0, 0x0, 0x1, "zero without strobes"),
+        (0xFFFFFFFC, 0xF, 0x1, "reserved bits only"),
+        (0xFFFFFFFE, 0x1, 0x2, "reserved bits and SCL1"),
+        (0x3, 0x1, 0x3, "both enabled again"),
+        (0x0, 0xE, 0x3, "zero without PSTRB[0] from both enabled"),
+        (0x0, 0x0, 0x3, "zero without strobes from both enabled"),
+    )
+    for data, strb, expected, what in cases:
+        await apb.write(address, data, strb)
+        await check(expected, what)
+
+    # The port changes at the end of the access phase
+    await apb.write(address, 0x3)
+    await write_with_pulse(dut, address, 0x2, 0x1)
+    assert read(dut.scl_enable) == 0x2, "scl_enable did not follow the write at once"
+
+    # Random writes against the testbench's own rule
+    rng = random.Random(SEED + 5)
+    model = RegisterModel()
+    model.values["SCL_EN"] = 0x2
+    seen = set()
+    for _ in range(80):
+        data = rng.choice([0, 1, 2, 3, rng.getrandbits(32)])
+        strb = rng.getrandbits(4)
+        await apb.write(address, data, strb)
+        model.write("SCL_EN", data, strb)
+        seen.add(model.values["SCL_EN"])
+        await check(model.values["SCL_EN"], f"write {data:#x} with strobes {strb:04b}")
+    assert seen == {1, 2, 3}, f"values reached {sorted(seen)}"
+
+    # Reset restores both engines, and a write in the first cycle after it
+    # is taken
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await cycles(dut, 3)
+    assert read(dut.scl_enable) == 0x3, "scl_enable not 0x3 in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    _, error, waits = await apb.transfer(address, True, 0x0, setup_now=True)
+    assert (error, waits) == (0, 0), f"write after reset: error {error}, waits {waits}"
+    await check(0x1, "zero written in the first cycle after reset")
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
 # Errors
 # ---------------------------------------------------------------------------
 @cocotb.test()
@@ -236,7 +313,7 @@ async def test_pslverr(dut):
 
     # Unmapped addresses read 0, unaligned addresses fail
     unmapped = [a for a in range(0, 0x1000, 4) if a not in MAPPED]
-    for address in rng.sample(unmapped, 40) + [0xFFC, 0x014, 0x034, 0x0B8]:
+    for address in rng.sample(unmapped, 40) + [0xFFC, 0x018, 0x034, 0x0B8]:
         assert await apb.read(address, error=True) == 0
         await apb.write(address, 0xFFFFFFFF, error=True)
     for address in (0x001, 0x002, 0x003, 0x005, 0x02E, 0x0AF):
