@@ -10,6 +10,7 @@ module tmg_err (
     store_ecc_uncorrectable,
     store_ecc_addr,
     store_ecc_syndrome,
+    store_ecc_engine,
     cache_ecc_valid,
     cache_ecc_uncorrectable,
     cache_ecc_entry,
@@ -42,6 +43,7 @@ module tmg_err (
 
   localparam integer COUNT_W = 32;
   localparam integer SYNDROME_W = EF_SYNDROME_W;
+  localparam integer INCREMENT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -51,6 +53,7 @@ module tmg_err (
   input wire store_ecc_uncorrectable;
   input wire [STORE_ADDR_W-1:0] store_ecc_addr;
   input wire [SYNDROME_W-1:0] store_ecc_syndrome;
+  input wire [EF_ENGINE_W-1:0] store_ecc_engine;
   input wire cache_ecc_valid;
   input wire cache_ecc_uncorrectable;
   input wire [OCC_W-1:0] cache_ecc_entry;
@@ -97,6 +100,7 @@ module tmg_err (
   reg                    store_uncorr_reg;
   reg [STORE_ADDR_W-1:0] store_addr_reg;
   reg [  SYNDROME_W-1:0] store_syndrome_reg;
+  reg [ EF_ENGINE_W-1:0] store_engine_reg;
   reg                    cache_valid_reg;
   reg                    cache_uncorr_reg;
   reg [       OCC_W-1:0] cache_entry_reg;
@@ -125,6 +129,7 @@ module tmg_err (
   always @(posedge clk) begin
     store_addr_reg     <= store_ecc_addr;
     store_syndrome_reg <= store_ecc_syndrome;
+    store_engine_reg   <= store_ecc_engine;
     cache_entry_reg    <= cache_ecc_entry;
     cache_syndrome_reg <= cache_ecc_syndrome;
   end
@@ -132,21 +137,31 @@ module tmg_err (
   // ===========================================================================
   // Increments per cycle
   // ===========================================================================
-  wire store_corr;
-  wire cache_corr;
-  wire [1:0] corr_increment;
-  wire [1:0] uncorr_increment;
-  wire [1:0] internal_increment;
-  wire [1:0] wdog_increment;
+  // Sources pulsing in one cycle each count one
+  wire                      store_corr;
+  wire                      cache_corr;
+  wire    [INCREMENT_W-1:0] corr_increment;
+  wire    [INCREMENT_W-1:0] uncorr_increment;
+  reg     [INCREMENT_W-1:0] internal_increment;
+  reg     [INCREMENT_W-1:0] wdog_increment;
+  integer                   source;
 
   assign store_corr = store_valid_reg && !store_uncorr_reg;
   assign cache_corr = cache_valid_reg && !cache_uncorr_reg;
 
-  assign corr_increment = {1'b0, store_corr} + {1'b0, cache_corr};
-  assign uncorr_increment = {1'b0, store_uncorr_reg} + {1'b0, cache_uncorr_reg};
-  assign internal_increment = {1'b0, internal_reg[0]} + {1'b0, internal_reg[1]} +
-      {1'b0, internal_reg[2]};
-  assign wdog_increment = {1'b0, wdog_reg[0]} + {1'b0, wdog_reg[1]} + {1'b0, wdog_reg[2]};
+  assign corr_increment = {{(INCREMENT_W - 1) {1'b0}}, store_corr} +
+      {{(INCREMENT_W - 1) {1'b0}}, cache_corr};
+  assign uncorr_increment = {{(INCREMENT_W - 1) {1'b0}}, store_uncorr_reg} +
+      {{(INCREMENT_W - 1) {1'b0}}, cache_uncorr_reg};
+
+  always @(*) begin
+    internal_increment = {INCREMENT_W{1'b0}};
+    wdog_increment     = {INCREMENT_W{1'b0}};
+    for (source = 0; source < ERR_SRCS; source = source + 1) begin
+      internal_increment = internal_increment + {{(INCREMENT_W - 1) {1'b0}}, internal_reg[source]};
+      wdog_increment     = wdog_increment + {{(INCREMENT_W - 1) {1'b0}}, wdog_reg[source]};
+    end
+  end
 
   // ===========================================================================
   // Saturating counters
@@ -160,13 +175,13 @@ module tmg_err (
   // is not added to the old value.
   function [COUNT_W-1:0] count_next;
     input [COUNT_W-1:0] count;
-    input [1:0] increment;
+    input [INCREMENT_W-1:0] increment;
     input clear;
     reg [COUNT_W:0] sum;
     begin
-      sum = {1'b0, count} + {{(COUNT_W - 1) {1'b0}}, increment};
+      sum = {1'b0, count} + {{(COUNT_W + 1 - INCREMENT_W) {1'b0}}, increment};
       if (clear) begin
-        count_next = {{(COUNT_W - 2) {1'b0}}, increment};
+        count_next = {{(COUNT_W - INCREMENT_W) {1'b0}}, increment};
       end else if (sum[COUNT_W]) begin
         count_next = {COUNT_W{1'b1}};
       end else begin
@@ -209,6 +224,7 @@ module tmg_err (
       first_value[EF_UNCORR_BIT] = store_uncorr_reg;
       first_value[EF_MEM_LSB+:2] = ECC_MEM_STORE;
       first_value[EF_SYNDROME_LSB+:SYNDROME_W] = store_syndrome_reg;
+      first_value[EF_ENGINE_LSB+:EF_ENGINE_W] = store_engine_reg;
       first_value[EF_WHERE_LSB+:STORE_ADDR_W] = store_addr_reg;
     end else begin
       first_value[EF_UNCORR_BIT] = cache_uncorr_reg;
@@ -237,9 +253,9 @@ module tmg_err (
   wire       inject_persist;
   wire [1:0] inject_memory;
 
-  assign inject_armed = ecc_inject[EI_ARM_BIT];
+  assign inject_armed   = ecc_inject[EI_ARM_BIT];
   assign inject_persist = ecc_inject[EI_PERSIST_BIT];
-  assign inject_memory = ecc_inject[EI_MEM_LSB+:2];
+  assign inject_memory  = ecc_inject[EI_MEM_LSB+:2];
 
   // A once-mode injection is spent in the cycle after its taken pulse, until
   // the register file has cleared ARM, so the next write is never injected

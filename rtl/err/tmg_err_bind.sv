@@ -6,6 +6,7 @@ bind tmg_err tmg_err_chk u_chk (
     .rst_n                   (rst_n),
     .store_ecc_valid         (store_ecc_valid),
     .store_ecc_uncorrectable (store_ecc_uncorrectable),
+    .store_ecc_engine        (store_ecc_engine),
     .cache_ecc_valid         (cache_ecc_valid),
     .cache_ecc_uncorrectable (cache_ecc_uncorrectable),
     .internal_err_pulse      (internal_err_pulse),

@@ -9,10 +9,11 @@ module tmg_err_chk (
     input logic        rst_n,
     input logic        store_ecc_valid,
     input logic        store_ecc_uncorrectable,
+    input logic [ 1:0] store_ecc_engine,
     input logic        cache_ecc_valid,
     input logic        cache_ecc_uncorrectable,
-    input logic [ 2:0] internal_err_pulse,
-    input logic [ 2:0] wdog_pulse,
+    input logic [ 3:0] internal_err_pulse,
+    input logic [ 3:0] wdog_pulse,
     input logic        clear_corr_pulse,
     input logic        clear_uncorr_pulse,
     input logic        clear_first_pulse,
@@ -42,6 +43,8 @@ module tmg_err_chk (
   localparam int VALID_BIT = 31;
   localparam int UNCORR_BIT = 30;
   localparam int MEM_FIELD_LSB = 28;
+  localparam int ENGINE_LSB = 12;
+  localparam logic [1:0] ENGINE_BP = 2'd1;
   localparam int IRQ_ECC_UNCORR = 4;
   localparam int IRQ_ECC_CORR = 5;
   localparam int IRQ_WATCHDOG = 6;
@@ -52,8 +55,9 @@ module tmg_err_chk (
   // ===========================================================================
   logic [1:0] corr_seen;
   logic [1:0] uncorr_seen;
-  logic [1:0] internal_seen;
-  logic [1:0] wdog_seen;
+  logic [2:0] internal_seen;
+  logic [2:0] wdog_seen;
+  logic [1:0] store_engine_seen;
   logic       store_seen;
   logic       store_uncorr_seen;
   logic       cache_seen;
@@ -62,8 +66,8 @@ module tmg_err_chk (
     if (!rst_n) begin
       corr_seen <= 2'd0;
       uncorr_seen <= 2'd0;
-      internal_seen <= 2'd0;
-      wdog_seen <= 2'd0;
+      internal_seen <= 3'd0;
+      wdog_seen <= 3'd0;
       store_seen <= 1'b0;
       store_uncorr_seen <= 1'b0;
       cache_seen <= 1'b0;
@@ -72,17 +76,20 @@ module tmg_err_chk (
           2'(cache_ecc_valid && !cache_ecc_uncorrectable);
       uncorr_seen <= 2'(store_ecc_valid && store_ecc_uncorrectable) +
           2'(cache_ecc_valid && cache_ecc_uncorrectable);
-      internal_seen <= 2'(internal_err_pulse[0]) + 2'(internal_err_pulse[1]) +
-          2'(internal_err_pulse[2]);
-      wdog_seen <= 2'(wdog_pulse[0]) + 2'(wdog_pulse[1]) + 2'(wdog_pulse[2]);
+      internal_seen <= 3'($countones(internal_err_pulse));
+      wdog_seen <= 3'($countones(wdog_pulse));
       store_seen <= store_ecc_valid;
       store_uncorr_seen <= store_ecc_valid && store_ecc_uncorrectable;
       cache_seen <= cache_ecc_valid;
     end
   end
 
+  always_ff @(posedge clk) begin
+    store_engine_seen <= store_ecc_engine;
+  end
+
   // Saturating sum of a count and an increment
-  function automatic logic [31:0] add_saturated(logic [31:0] count, logic [1:0] increment);
+  function automatic logic [31:0] add_saturated(logic [31:0] count, logic [2:0] increment);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(increment);
     return sum[32] ? SATURATED : sum[31:0];
@@ -184,6 +191,22 @@ module tmg_err_chk (
       store_seen
   ) ? 2'd0 : 2'd1))
   else $error("error not captured, or captured from the wrong memory");
+
+  // A store error names the loading engine (BP, SCL0 or SCL1), a cache
+  // error no engine
+  a_capture_engine :
+  assert property (@(posedge clk)
+                   (store_seen || cache_seen) && (!ecc_first[VALID_BIT] || clear_first_pulse) |=>
+                   ecc_first[ENGINE_LSB+:2] == ($past(
+      store_seen
+  ) ? $past(
+      store_engine_seen
+  ) : 2'd0))
+  else $error("captured error names the wrong engine");
+
+  a_store_engine_code :
+  assert property (@(posedge clk) store_ecc_valid |-> store_ecc_engine >= ENGINE_BP)
+  else $error("store error without a loading engine");
 
   a_capture_kind :
   assert property (@(posedge clk)

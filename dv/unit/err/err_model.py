@@ -15,8 +15,24 @@ FIRST_VALID = 1 << 31
 FIRST_UNCORR = 1 << 30
 FIRST_MEM_LSB = 28
 FIRST_SYNDROME_LSB = 16
+FIRST_ENGINE_LSB = 12
 MEM_STORE = 0
 MEM_CACHE = 1
+
+# ENGINE codes (ECC_FIRST.ENGINE and the record)
+ENGINE_NONE = 0
+ENGINE_BP = 1
+ENGINE_SCL0 = 2
+ENGINE_SCL1 = 3
+STORE_ENGINES = (ENGINE_BP, ENGINE_SCL0, ENGINE_SCL1)
+
+# internal_err_pulse and wdog_pulse bits
+SOURCE_SCL0 = 0
+SOURCE_BP = 1
+SOURCE_CMD_UCI = 2
+SOURCE_SCL1 = 3
+SOURCES = 4
+ALL_SOURCES = (1 << SOURCES) - 1
 
 # ECC_INJECT fields
 INJECT_ARM = 1 << 0
@@ -32,7 +48,7 @@ CLEARS = {"ecc_corr_count": "clear_corr_pulse", "ecc_uncorr_count": "clear_uncor
 
 EVENT_INPUTS = {
     "store_ecc_valid": 0, "store_ecc_uncorrectable": 0, "store_ecc_addr": 0,
-    "store_ecc_syndrome": 0, "cache_ecc_valid": 0, "cache_ecc_uncorrectable": 0,
+    "store_ecc_syndrome": 0, "store_ecc_engine": 0, "cache_ecc_valid": 0, "cache_ecc_uncorrectable": 0,
     "cache_ecc_entry": 0, "cache_ecc_syndrome": 0, "internal_err_pulse": 0, "wdog_pulse": 0,
     "clear_corr_pulse": 0, "clear_uncorr_pulse": 0, "clear_first_pulse": 0,
     "clear_internal_pulse": 0, "clear_wdog_pulse": 0,
@@ -43,9 +59,9 @@ def quiet():
     return dict(EVENT_INPUTS)
 
 
-def first_word(uncorrectable, memory, syndrome, where):
+def first_word(uncorrectable, memory, syndrome, where, engine=ENGINE_NONE):
     return (FIRST_VALID | (int(uncorrectable) << 30) | (memory << FIRST_MEM_LSB)
-            | (syndrome << FIRST_SYNDROME_LSB) | where)
+            | (syndrome << FIRST_SYNDROME_LSB) | (engine << FIRST_ENGINE_LSB) | where)
 
 
 class ErrModel:
@@ -80,7 +96,8 @@ class ErrModel:
         if not self.first & FIRST_VALID:
             if sampled["store_ecc_valid"]:
                 self.first = first_word(sampled["store_ecc_uncorrectable"], MEM_STORE,
-                                        sampled["store_ecc_syndrome"], sampled["store_ecc_addr"])
+                                        sampled["store_ecc_syndrome"], sampled["store_ecc_addr"],
+                                        sampled["store_ecc_engine"])
             elif sampled["cache_ecc_valid"]:
                 self.first = first_word(sampled["cache_ecc_uncorrectable"], MEM_CACHE,
                                         sampled["cache_ecc_syndrome"], sampled["cache_ecc_entry"])

@@ -8,6 +8,8 @@ from cocotb.triggers import Timer, FallingEdge, RisingEdge
 from err_model import (
     CLEARS, COUNTERS, FIRST_VALID, INJECT_ARM, INJECT_BIT0_LSB, INJECT_BIT1_LSB, INJECT_DOUBLE,
     INJECT_MEM_LSB, INJECT_PERSIST, MEM_CACHE, MEM_STORE, SATURATED, ErrModel, first_word, quiet,
+    ALL_SOURCES, ENGINE_BP, ENGINE_SCL0, ENGINE_SCL1, SOURCE_BP, SOURCE_CMD_UCI, SOURCE_SCL0,
+    SOURCE_SCL1, SOURCES, STORE_ENGINES,
 )
 from unit_harness import Watchdog, seeded_random, start_clock, to_int
 
@@ -104,9 +106,10 @@ class ErrBench:
                                      f"{expected[name]:#x}; inputs of recent cycles: {recent}")
 
     # Stimulus
-    def store_event(self, inputs, uncorrectable):
+    def store_event(self, inputs, uncorrectable, engine=None):
         inputs["store_ecc_valid"] = 1
         inputs["store_ecc_uncorrectable"] = int(uncorrectable)
+        inputs["store_ecc_engine"] = self.rng.choice(STORE_ENGINES) if engine is None else engine
         inputs["store_ecc_addr"] = self.rng.getrandbits(STORE_ADDR_BITS)
         inputs["store_ecc_syndrome"] = self.rng.randrange(1, 1 << STORE_SYNDROME_BITS)
         return inputs
@@ -128,6 +131,7 @@ class ErrBench:
             inputs["store_ecc_addr"] = rng.getrandbits(STORE_ADDR_BITS)
             inputs["store_ecc_syndrome"] = rng.getrandbits(STORE_SYNDROME_BITS)
             inputs["store_ecc_uncorrectable"] = rng.getrandbits(1)
+            inputs["store_ecc_engine"] = rng.getrandbits(2)
         if rng.random() < rate:
             self.cache_event(inputs, rng.random() < 0.5)
         else:
@@ -135,9 +139,9 @@ class ErrBench:
             inputs["cache_ecc_syndrome"] = rng.getrandbits(CACHE_SYNDROME_BITS)
             inputs["cache_ecc_uncorrectable"] = rng.getrandbits(1)
         if rng.random() < rate:
-            inputs["internal_err_pulse"] = rng.randrange(1, 8)
+            inputs["internal_err_pulse"] = rng.randrange(1, ALL_SOURCES + 1)
         if rng.random() < rate:
-            inputs["wdog_pulse"] = rng.randrange(1, 8)
+            inputs["wdog_pulse"] = rng.randrange(1, ALL_SOURCES + 1)
         for name in list(CLEARS.values()) + ["clear_first_pulse"]:
             if rng.random() < rate / 3:
                 inputs[name] = 1
@@ -161,7 +165,7 @@ async def test_reset_state(dut):
     bench, watchdog = await start(dut, "reset_state", 2000)
     inputs = bench.store_event(quiet(), True)
     bench.cache_event(inputs, False)
-    inputs.update(internal_err_pulse=7, wdog_pulse=7)
+    inputs.update(internal_err_pulse=ALL_SOURCES, wdog_pulse=ALL_SOURCES)
     await bench.reset(6, inputs)
     for _ in range(4):
         await bench.step()
@@ -175,8 +179,9 @@ async def test_reset_state(dut):
 # ---------------------------------------------------------------------------
 @cocotb.test()
 async def test_simultaneous_events(dut):
-    """Every combination of store and cache results, and of the three
-    internal and watchdog sources, counted in one cycle."""
+    """Every combination of store and cache results, and of the four
+    internal and watchdog sources (SCL0, BP, follower recheck or UCI, SCL1),
+    counted in one cycle."""
     bench, watchdog = await start(dut, "simultaneous", 4000)
     for store in (None, False, True):
         for cache in (None, False, True):
@@ -187,18 +192,19 @@ async def test_simultaneous_events(dut):
                 bench.cache_event(inputs, cache)
             await bench.step(inputs)
             await bench.step(dict(quiet(), clear_first_pulse=1))
-    for sources in range(8):
-        await bench.step(dict(quiet(), internal_err_pulse=sources, wdog_pulse=7 - sources))
+    for sources in range(ALL_SOURCES + 1):
+        await bench.step(dict(quiet(), internal_err_pulse=sources,
+                              wdog_pulse=ALL_SOURCES - sources))
         await bench.step()
     for _ in range(20):
         inputs = bench.store_event(quiet(), bench.rng.random() < 0.5)
         bench.cache_event(inputs, bench.rng.random() < 0.5)
-        inputs.update(internal_err_pulse=7, wdog_pulse=7)
+        inputs.update(internal_err_pulse=ALL_SOURCES, wdog_pulse=ALL_SOURCES)
         await bench.step(inputs)
     await bench.step()
     await bench.step()
     counts = {name: to_int(getattr(dut, name)) for name in COUNTERS}
-    assert counts["internal_err_count"] >= 60 and counts["wdog_count"] >= 60, counts
+    assert counts["internal_err_count"] >= 80 and counts["wdog_count"] >= 80, counts
     watchdog.stop()
 
 
@@ -274,11 +280,13 @@ async def test_first_capture(dut):
         if kind in (1, 2):
             bench.cache_event(inputs, rng.random() < 0.5)
         if kind == 3:
-            inputs.update(internal_err_pulse=rng.randrange(1, 8), wdog_pulse=rng.randrange(1, 8))
+            inputs.update(internal_err_pulse=rng.randrange(1, ALL_SOURCES + 1),
+                          wdog_pulse=rng.randrange(1, ALL_SOURCES + 1))
         await bench.step(inputs)
         if kind == 2:
             expected = first_word(inputs["store_ecc_uncorrectable"], MEM_STORE,
-                                  inputs["store_ecc_syndrome"], inputs["store_ecc_addr"])
+                                  inputs["store_ecc_syndrome"], inputs["store_ecc_addr"],
+                                  inputs["store_ecc_engine"])
             await bench.step()
             assert to_int(dut.ecc_first) == expected, "cache error captured before the store's"
 
@@ -290,6 +298,55 @@ async def test_first_capture(dut):
         await bench.step()
         await bench.step()
         assert to_int(dut.ecc_first) == 0, "ECC_FIRST not cleared"
+    watchdog.stop()
+
+
+@cocotb.test()
+async def test_engine_field(dut):
+    """ECC_FIRST.ENGINE holds the loading engine of a store error (1 BP,
+    2 SCL0, 3 SCL1) and 0 for a cache error, whatever the store's engine
+    input shows then. Both SCL engines' internal errors and watchdog
+    expiries in one cycle count two each."""
+    bench, watchdog = await start(dut, "engine_field", 6000)
+    rng = bench.rng
+    for trial in range(24):
+        engine = STORE_ENGINES[trial % len(STORE_ENGINES)]
+        uncorrectable = bool(trial & 4)
+        inputs = bench.store_event(quiet(), uncorrectable, engine)
+        if trial % 2:
+            bench.cache_event(inputs, rng.random() < 0.5)
+        await bench.step(inputs)
+        await bench.step()
+        expected = first_word(uncorrectable, MEM_STORE, inputs["store_ecc_syndrome"],
+                              inputs["store_ecc_addr"], engine)
+        assert to_int(dut.ecc_first) == expected, (
+            f"store error of engine {engine}: ECC_FIRST {to_int(dut.ecc_first):#010x}, "
+            f"expected {expected:#010x}")
+        await bench.step(dict(quiet(), clear_first_pulse=1))
+        await bench.step()
+
+        # a cache error alone, with a nonzero engine on the idle store port
+        inputs = bench.cache_event(quiet(), rng.random() < 0.5)
+        inputs["store_ecc_engine"] = engine
+        await bench.step(inputs)
+        await bench.step()
+        assert (to_int(dut.ecc_first) >> 12) & 0x3 == 0, "cache error names an engine"
+        await bench.step(dict(quiet(), clear_first_pulse=1))
+        await bench.step()
+
+    # SCL0 and SCL1 together, and with the other sources
+    both_scl = (1 << SOURCE_SCL0) | (1 << SOURCE_SCL1)
+    for name, field in (("internal_err_count", "internal_err_pulse"),
+                        ("wdog_count", "wdog_pulse")):
+        for sources, count in ((both_scl, 2), (both_scl | (1 << SOURCE_BP), 3),
+                               (ALL_SOURCES, SOURCES), (1 << SOURCE_SCL1, 1),
+                               (both_scl | (1 << SOURCE_CMD_UCI), 3)):
+            before = to_int(getattr(dut, name))
+            await bench.step(dict(quiet(), **{field: sources}))
+            await bench.step()
+            after = to_int(getattr(dut, name))
+            assert after - before == count, (
+                f"{field} {sources:04b}: {name} rose by {after - before}, expected {count}")
     watchdog.stop()
 
 
