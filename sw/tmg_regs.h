@@ -12,6 +12,7 @@
 #define TMG_REG_STATUS          0x008u
 #define TMG_REG_IRQ_STATUS      0x00Cu
 #define TMG_REG_IRQ_ENABLE      0x010u
+#define TMG_REG_SCL_EN          0x014u
 #define TMG_REG_HP_BASE_LO      0x020u
 #define TMG_REG_HP_BASE_HI      0x024u
 #define TMG_REG_HP_SIZE         0x028u
@@ -51,6 +52,7 @@
 #define TMG_WDOG_BP_RESET       0x02000u
 #define TMG_WDOG_SCL_RESET      0x02000u
 #define TMG_WDOG_UCI_RESET      0x10000u
+#define TMG_SCL_EN_RESET        0x3u
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
@@ -65,6 +67,7 @@
 #define TMG_ECC_FIRST_UNCORR    (1u << 30)
 #define TMG_ECC_FIRST_MEM(v)    (((v) >> 28) & 0x3u)
 #define TMG_ECC_FIRST_SYND(v)   (((v) >> 16) & 0x1FFu)
+#define TMG_ECC_FIRST_ENGINE(v) (((v) >> 12) & 0x3u)   /* store: TMG_ENGINE_*, cache: 0 */
 #define TMG_ECC_FIRST_WHERE(v)  ((v) & 0x3FFu)
 #define TMG_ECC_FIRST_SLOT(v)   (((v) >> 5) & 0x7u)    /* store */
 #define TMG_ECC_FIRST_ROW(v)    ((v) & 0x1Fu)          /* store */
@@ -86,6 +89,13 @@
 #define TMG_CTRL_HP_ABORT       (1u << 8)   /* write 1 to set, reads 0 */
 #define TMG_CTRL_NP_ABORT       (1u << 9)   /* write 1 to set, reads 0 */
 #define TMG_CTRL_EN_MASK        0x00000003u
+
+/* ===========================================================================
+ * SCL_EN (a write that would clear both bits leaves SCL0 enabled)
+ * =========================================================================== */
+#define TMG_SCL_EN_SCL0         (1u << 0)
+#define TMG_SCL_EN_SCL1         (1u << 1)
+#define TMG_SCL_EN_MASK         0x00000003u
 
 /* ===========================================================================
  * STATUS
@@ -264,7 +274,9 @@
 /* Engines */
 #define TMG_ENGINE_NONE         0u
 #define TMG_ENGINE_BP           1u
-#define TMG_ENGINE_SCL          2u
+#define TMG_ENGINE_SCL          2u    /* SCL0 */
+#define TMG_ENGINE_SCL0         2u
+#define TMG_ENGINE_SCL1         3u
 
 /* BP termination classes */
 #define TMG_BPC_NOT_RUN         0u
