@@ -357,7 +357,8 @@ cause follow the error by one cycle, and an event in the setup or access cycle o
 clearing write is counted, or captured, after the clear. A write with ``PSTRB`` of zero
 clears nothing, and ``ECC_FIRST`` is cleared only by a write with ``PSTRB[3]`` set and
 bit 31 at 1. When both memories report an error in one cycle, both are counted and the
-store's is captured.
+store's is captured. Watchdog expiries or recheck mismatches of several sources in one cycle
+count one each, so both SCL engines expiring together add two to ``WDOG_EXP``.
 A follower whose final recheck fails counts an ``INTERNAL_ERR`` and a cache event of
 ``ECC_UNCORR``. ``ECC_INJECT`` flips chosen bits of the SECDED code word of the next write to
 a chosen memory. Its fields are given in the following table. Injection is off at reset.

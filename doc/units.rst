@@ -283,6 +283,13 @@ robin, one row a cycle.
    input  [7:0]             inject_bit1
    output                   inject_taken_pulse
 
+The drain is port 0 and loader l is port l + 1. The ports after the one served last go
+first, in increasing order, so a waiting request is taken within three cycles, after at
+most one row of each other port. ``ecc_event_loader`` names the loader whose response
+carries the error, and the top maps it to the ``ENG_*`` code of ``tmg_err``
+(``LOADER_SCL`` to ``ENG_SCL``, ``LOADER_BP`` to ``ENG_BP``, ``LOADER_SCL1`` to
+``ENG_SCL1``).
+
 8. tmg_codecon
 ==============
 
@@ -305,6 +312,13 @@ is the group g. A ``TBL_FROZEN`` write holds frozen rows 4g to 4g + 3 in bits 15
 to 1,024) writes the frozen rows and one ``TBL_PC`` write at group 0, whose lanes 0 to 2 hold
 the PC positions in increasing order in bits 9:0 with bit 32 set (all lanes 0 when n_PC is 0),
 and no info entries or constant.
+
+One table set is built at a time. The scheduler requests builds for ``CC_TARGET_SCL``,
+``CC_TARGET_BP`` and ``CC_TARGET_SCL1``, and every write of a build carries the target of
+its request, so the top routes it to that engine. UCI builds carry ``CC_TARGET_UCI``.
+Decode builds go before UCI builds: ``uci_cc_req_ready`` is low while ``cc_req_valid`` is
+high, so a decode request waits at most for the build in progress, and a UCI request waits
+as long as decode requests follow one another.
 
 9. tmg_scl
 ==========
@@ -558,6 +572,9 @@ The error unit's ports are given in the following listing.
 
 A memory with ``*_inject_arm`` high flips code-word bit ``inject_bit0`` (and ``inject_bit1``
 when ``inject_double``) of its next write and pulses ``*_inject_taken_pulse`` for it.
+``store_ecc_engine`` is 1 (BP), 2 (SCL0) or 3 (SCL1) with every store event and fills
+``ECC_FIRST.ENGINE`` when that event is captured. Each bit of ``internal_err_pulse`` and
+``wdog_pulse`` counts one, so pulses of both SCL engines in one cycle add two.
 
 15. tmg_crc_track
 =================
