@@ -15,11 +15,13 @@ from tmg_model import bp, codecon, ratercv, scl_fixed, uci
 from tmg_model.block import group_key, unique
 from tmg_model.construct import PUNCTURING, REPETITION, SHORTENING, rate_matching_mode
 from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOLVED,
-                              BP_UNCONVERGED, BP_WATCHDOG, ENGINE_BP, ENGINE_SCL, RING_HP,
-                              RING_NP, ST_ABORTED, ST_NOT_FOUND, ST_OK, TERM_BOTH, TERM_CRC,
-                              TERM_G, TYPE_DCI, TYPE_PBCH, TYPE_UCI)
+                              BP_UNCONVERGED, BP_WATCHDOG, ENGINE_BP, ENGINE_SCL, ENGINE_SCL1,
+                              RING_HP, RING_NP, SCL_ENGINES, ST_ABORTED, ST_NOT_FOUND, ST_OK,
+                              TERM_BOTH, TERM_CRC, TERM_G, TYPE_DCI, TYPE_PBCH, TYPE_UCI)
 
 from .defs import D
+from .engine_probes import COMMIT_KINDS, COMMIT_TIE, SCL_NAMES
+from .scoreboard import same_as_prediction
 
 ROOT = "top"
 COVER_FILE = "cover_points.json"
@@ -98,6 +100,21 @@ KILLED_FIRST_CRC = "every path killed in the leaf of the first CRC bit"
 UPSET_QUEUED = "uncorrectable store error with the next job queued"
 UCI_N32 = "UCI at N = 32"
 CORNER_BINS = [SATURATED_REPETITION, KILLED_FIRST_CRC, UPSET_QUEUED, UCI_N32]
+
+
+# SCL engines
+SCL_ENGINE_NAMES = {ENGINE_SCL: "SCL0", ENGINE_SCL1: "SCL1"}
+SCL_OUTCOMES = {ST_OK: "found", ST_NOT_FOUND: "not found", D.ST_ERR_ECC: "ERR_ECC",
+                D.ST_ERR_WATCHDOG: "ERR_WATCHDOG"}
+SCL_RESULT_BINS = [(name, outcome) for name in SCL_ENGINE_NAMES.values()
+                   for outcome in SCL_OUTCOMES.values()]
+COMMIT_BINS = [(SCL_NAMES[engine], kind) for engine in (0, 1) for index, kind in
+               enumerate(COMMIT_KINDS) if engine == 0 or index != COMMIT_TIE]
+ENABLE_STATES = {0x3: "SCL0 and SCL1", 0x1: "SCL0 only", 0x2: "SCL1 only"}
+ZERO_WRITE = "write of 0 reads 0x1"
+FINISHED_AFTER_DISABLE = {ENGINE_SCL: "SCL0 finishes a job after its disable",
+                          ENGINE_SCL1: "SCL1 finishes a job after its disable"}
+ENABLE_BINS = list(ENABLE_STATES.values()) + [ZERO_WRITE] + list(FINISHED_AFTER_DISABLE.values())
 
 
 # ===========================================================================
@@ -229,6 +246,21 @@ def c25_corner(name):
     pass
 
 
+@CoverPoint(f"{ROOT}.c40.scl_result_engine", bins=SCL_RESULT_BINS)
+def c40_scl_result(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c41.scl_commit_choice", bins=COMMIT_BINS)
+def c41_commit(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c42.scl_enable_state", bins=ENABLE_BINS)
+def c42_enable(name):
+    pass
+
+
 # ===========================================================================
 # Export
 # ===========================================================================
@@ -327,6 +359,7 @@ class FunctionalCoverage(uvm_subscriber):
         self.injected = set()
         self.counts = {D.REG_ECC_CORR: 0, D.REG_ECC_UNCORR: 0}
         self.matched = {}
+        self.scl_zero_written = False
         _collector = self
 
     def _attach(self):
@@ -358,6 +391,7 @@ class FunctionalCoverage(uvm_subscriber):
         else:
             self._sample_decode(entry, record, job, desc)
         self._sample_watchdog(record, job, desc)
+        self._sample_engines(entry, record)
         export_json()
 
     def _sample_plan(self, entry, record, desc):
@@ -391,7 +425,7 @@ class FunctionalCoverage(uvm_subscriber):
     def _sample_decode(self, entry, record, job, desc):
         notes = job.notes.get("cover", {})
         outcome = entry.outcome
-        predicted = record.same_fields(entry.record) == []
+        predicted = same_as_prediction(entry.record, record) == []
         if desc.bp_en and record.status in DECIDED + (D.ST_ERR_ECC, D.ST_ERR_WATCHDOG):
             self._sample_bp(record, desc, notes, outcome if predicted else None)
         if entry.ring == RING_HP:
@@ -420,7 +454,7 @@ class FunctionalCoverage(uvm_subscriber):
                 and outcome.bp is not None and settings is not None:
             for rule in ending_rules(outcome.bp, settings):
                 c13_bp_class(rule)
-        elif bp_class == BP_NOT_RUN and record.engine == ENGINE_SCL and outcome is not None \
+        elif bp_class == BP_NOT_RUN and record.engine in SCL_ENGINES and outcome is not None \
                 and outcome.bp is not None and outcome.bp.cls == bp.CLASS_NOT_RUN:
             c13_bp_class(ALL_ZERO)
 
@@ -506,7 +540,7 @@ class FunctionalCoverage(uvm_subscriber):
             if record.status == D.ST_ERR_WATCHDOG:
                 c21_watchdog(UCI_EXPIRY)
             return
-        if record.bp_class == BP_WATCHDOG and record.engine == ENGINE_SCL:
+        if record.bp_class == BP_WATCHDOG and record.engine in SCL_ENGINES:
             c21_watchdog(BP_EXPIRY)
         if record.status == D.ST_ERR_WATCHDOG:
             c21_watchdog(SCL_SECOND)
@@ -515,6 +549,25 @@ class FunctionalCoverage(uvm_subscriber):
                 record.status in DECIDED + (D.ST_ERR_WATCHDOG,) and \
                 self.env is not None and not self._store_upset_armed():
             c21_watchdog(SCL_RETRY)
+
+    def _sample_engines(self, entry, record):
+        if record.engine not in SCL_ENGINES or record.follower or self.env is None:
+            return
+        if record.status in SCL_OUTCOMES:
+            c40_scl_result((SCL_ENGINE_NAMES[record.engine], SCL_OUTCOMES[record.status]))
+        board = self.env.scoreboard
+        now = self.env.monitor.cycle
+        board._catch_up_enables()
+        values = board.enables.values_between(entry.published, now)
+        if len(values) == 1:
+            c42_enable(ENABLE_STATES[values.pop()])
+        if record.engine not in board.enables.engines_between(now, now):
+            c42_enable(FINISHED_AFTER_DISABLE[record.engine])
+
+    def sample_commit(self, engine, kind):
+        if kind is not None and 0 <= kind < len(COMMIT_KINDS) and \
+                (engine == 0 or kind != COMMIT_TIE):
+            c41_commit((SCL_NAMES[engine], COMMIT_KINDS[kind]))
 
     def _store_upset_armed(self):
         return (D.ECC_MEM_STORE, UNCORRECTABLE) in self.injected
@@ -600,6 +653,7 @@ class FunctionalCoverage(uvm_subscriber):
             self.injection = None
             self.counts = {D.REG_ECC_CORR: 0, D.REG_ECC_UNCORR: 0}
             self.matched = {}
+            self.scl_zero_written = False
 
     def _access(self, kind, address, value, strb):
         if kind == "write":
@@ -618,7 +672,12 @@ class FunctionalCoverage(uvm_subscriber):
                     self.injected.add(self.injection[:2])
             elif address in self.counts and strb:
                 self.counts[address] = 0
+            elif address == D.REG_SCL_EN and strb & 0x1:
+                self.scl_zero_written = not value & 0x3
             return
+
+        if address == D.REG_SCL_EN and self.scl_zero_written and value == 0x1:
+            c42_enable(ZERO_WRITE)
 
         for ring in (RING_HP, RING_NP):
             if address == D.REG_STATUS and value & STATUS_DRAINED[ring] or \

@@ -7,6 +7,8 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from .defs import D
+
 CACHE_RAM = ("u_cmd", "u_cache", "u_ram")
 CACHE_MACRO = ("g_fakeram7_64x256", "g_column")
 
@@ -21,12 +23,31 @@ def _word(signal):
     return int(value) if value.is_resolvable else None
 
 
+SCL_INSTANCES = ("u_scl", "u_scl1")
+SCL_NAMES = ("SCL0", "SCL1")
+SCHEDULER = "u_bsched"
+UCI_REQUEST = "uci_cc_req_valid"
+TABLE_TARGET = "tbl_target"
+# table writes of one build may pause for this many cycles
+TABLE_GAP = 4
+
+
+def _lane(signal, lane, width):
+    """Lane `lane` of a flat bus, or None when it holds an x or z bit; the
+    other lanes may be unknown while their engine is idle."""
+    text = str(signal.value)
+    bits = text[len(text) - (lane + 1) * width:len(text) - lane * width]
+    return int(bits, 2) if bits and set(bits) <= {"0", "1"} else None
+
+
 @dataclass
 class SclJob:
     slot: int
     accepted: int
+    engine: int = 0
     result: int = None
     result_taken: int = None
+    status: int = None
 
 
 @dataclass
@@ -34,28 +55,71 @@ class BpJob:
     slot: int
     accepted: int
     result: int = None
+    result_taken: int = None
+    status: int = None
+
+
+@dataclass
+class Span:
+    """Cycles first to last in which a request was held."""
+
+    first: int
+    last: int
+    kind: int = 0
 
 
 @dataclass
 class EngineProbe:
-    """Cycle stamps of the channel store's write port and of both engines'
-    job and result handshakes, sampled at every rising edge of clk."""
+    """Cycle stamps of the channel store's write port, of the job and result
+    handshakes of BP and of each SCL engine (the scheduler's lanes, lane e
+    being engine e), of each SCL engine's store loader, of the watchdog
+    expiries per SCL engine and of the code-construction requests, sampled
+    at every rising edge of clk."""
 
     dut: object
+    monitor: object = None
     cycle: int = 0
     store_writes: dict = field(default_factory=dict)
     scl_jobs: list = field(default_factory=list)
     bp_jobs: list = field(default_factory=list)
+    loads: tuple = field(default_factory=lambda: ([], []))
+    expiries: list = field(default_factory=lambda: [0, 0])
+    builds: list = field(default_factory=list)
+    uci_builds: list = field(default_factory=list)
+    tables: list = field(default_factory=list)
+    # (cycle, slot) of every rate-recovery start, the start of a slot's use
+    allocations: list = field(default_factory=list)
 
     def __post_init__(self):
+        dut = self.dut
+        # stamps in the port monitor's cycles when it is given
+        if self.monitor is not None:
+            self.cycle = self.monitor.cycle
+        self.scheduler = getattr(dut, SCHEDULER)
+        self.engines = [getattr(dut, name) for name in SCL_INSTANCES]
+        self.uci_requester = find_port(dut, UCI_REQUEST)
+        self.table_writer = find_instance(dut, TABLE_TARGET)
         self.task = cocotb.start_soon(self._run())
+
+    def jobs_of(self, engine):
+        return [job for job in self.scl_jobs if job.engine == engine]
+
+    @staticmethod
+    def _extend(spans, cycle, kind=0, gap=0):
+        for span in reversed(spans[-4:]):
+            if span.kind == kind and span.last >= cycle - 1 - gap:
+                span.last = cycle
+                return
+        spans.append(Span(cycle, cycle, kind))
 
     async def _run(self):
         dut = self.dut
+        scheduler = self.scheduler
         edge = RisingEdge(dut.clk)
         while True:
             await edge
             self.cycle += 1
+            cycle = self.cycle
             if _bit(dut.rst_n) == 0:
                 for job in self.scl_jobs:
                     if job.result_taken is None:
@@ -65,31 +129,208 @@ class EngineProbe:
             # store rows
             if _bit(dut.st_wr_valid) and _bit(dut.st_wr_ready):
                 slot = _word(dut.st_wr_slot)
-                self.store_writes.setdefault(slot, []).append(self.cycle)
+                self.store_writes.setdefault(slot, []).append(cycle)
 
-            # SCL handshakes; a result belongs to the oldest job not yet answered
-            waiting = [job for job in self.scl_jobs if job.result_taken is None]
-            if waiting and _bit(dut.scl_res_valid):
+            # SCL handshakes; a result belongs to the engine's oldest job not yet answered
+            for engine in (0, 1):
+                waiting = [job for job in self.scl_jobs
+                           if job.engine == engine and job.result_taken is None]
+                if waiting and _lane(scheduler.scl_res_valid, engine, 1):
+                    job = waiting[0]
+                    if job.result is None:
+                        job.result = cycle
+                        job.status = _lane(scheduler.scl_res_status, engine, 8)
+                    if _lane(scheduler.scl_res_ready, engine, 1):
+                        job.result_taken = cycle
+                if _lane(scheduler.scl_job_valid, engine, 1) and \
+                        _lane(scheduler.scl_job_ready, engine, 1):
+                    slot = _lane(scheduler.scl_job_slot, engine, D.SLOT_W)
+                    if slot is None:
+                        raise AssertionError(f"cycle {cycle}: {SCL_NAMES[engine]} took a job "
+                                             "with an unknown slot")
+                    self.scl_jobs.append(SclJob(slot=slot, accepted=cycle, engine=engine))
+                if _lane(scheduler.scl_wdog_pulse, engine, 1):
+                    self.expiries[engine] += 1
+                if _bit(self.engines[engine].ld_req_valid):
+                    self._extend(self.loads[engine], cycle)
+
+            # BP handshakes; a result belongs to the oldest job not yet answered
+            waiting = [job for job in self.bp_jobs if job.result_taken is None]
+            if waiting and _bit(scheduler.bp_res_valid):
                 job = waiting[0]
                 if job.result is None:
-                    job.result = self.cycle
-                if _bit(dut.scl_res_ready):
-                    job.result_taken = self.cycle
-            if _bit(dut.scl_job_valid) and _bit(dut.scl_job_ready):
-                self.scl_jobs.append(SclJob(slot=_word(dut.scl_job_slot), accepted=self.cycle))
+                    job.result = cycle
+                    job.status = _word(scheduler.bp_res_status)
+                if _bit(scheduler.bp_res_ready):
+                    job.result_taken = cycle
+            if _bit(scheduler.bp_job_valid) and _bit(scheduler.bp_job_ready):
+                self.bp_jobs.append(BpJob(slot=_word(scheduler.bp_job_slot), accepted=cycle))
 
-            # BP handshakes
-            if self.bp_jobs:
-                job = self.bp_jobs[-1]
-                if job.result is None and _bit(dut.bp_res_valid):
-                    job.result = self.cycle
-            if _bit(dut.bp_job_valid) and _bit(dut.bp_job_ready):
-                self.bp_jobs.append(BpJob(slot=_word(dut.bp_job_slot), accepted=self.cycle))
+            # store slots taken by rate recovery
+            if _bit(scheduler.rr_start_valid) and _bit(scheduler.rr_start_ready):
+                self.allocations.append((cycle, _word(scheduler.rr_start_slot)))
+
+            # table builds waiting for code construction
+            if _bit(scheduler.cc_req_valid):
+                self._extend(self.builds, cycle, _word(scheduler.cc_req_target))
+            if self.uci_requester is not None and _bit(self.uci_requester):
+                self._extend(self.uci_builds, cycle)
+            if self.table_writer is not None and _bit(self.table_writer.tbl_valid):
+                self._extend(self.tables, cycle, _word(self.table_writer.tbl_target), TABLE_GAP)
+
+    def slot_occupancy(self, first, last):
+        """(cycles of [first, last] with every store slot held, most slots held).
+
+        A slot is taken at its rate-recovery start and given back by a BP
+        result that resolves its job or ends it (any status but a miss) or
+        by the SCL result of its job, which is how the scheduler frees it
+        when no read error or all-zero slot ends a job first.
+        """
+        events = [(cycle, 1, slot) for cycle, slot in self.allocations]
+        events += [(job.result_taken, -1, job.slot) for job in self.bp_jobs
+                   if job.result_taken not in (None, -1) and job.status != D.ST_NOT_FOUND]
+        events += [(job.result_taken, -1, job.slot) for job in self.scl_jobs
+                   if job.result_taken not in (None, -1)]
+        held = set()
+        full = 0
+        most = 0
+        previous = first
+        for cycle, change, slot in sorted(events, key=lambda event: (event[0], event[1])):
+            if len(held) == D.SLOTS and cycle > first:
+                full += max(0, min(cycle, last + 1) - max(previous, first))
+            previous = cycle
+            if change > 0:
+                if slot in held:
+                    raise AssertionError(f"cycle {cycle}: rate recovery started in slot {slot}, "
+                                         "which a job still holds")
+                held.add(slot)
+            else:
+                held.discard(slot)
+            if first <= cycle <= last:
+                most = max(most, len(held))
+        return full, most
 
     def last_store_write(self, slot, before):
         """Cycle of the last row written to `slot` before cycle `before`."""
         rows = [cycle for cycle in self.store_writes.get(slot, []) if cycle < before]
         return rows[-1] if rows else None
+
+    def first_store_write(self, slot, after):
+        """Cycle of the first row written to `slot` after cycle `after`."""
+        rows = [cycle for cycle in self.store_writes.get(slot, []) if cycle > after]
+        return rows[0] if rows else None
+
+    def loading(self, engine, first, last):
+        """Cycles of [first, last] in which `engine` requested store rows."""
+        return sum(max(0, min(last, span.last) - max(first, span.first) + 1)
+                   for span in self.loads[engine])
+
+    def outstanding(self, target, cycle):
+        """True when a table build for `target` (CC_TARGET_*) was requested
+        by cycle `cycle` and its table writes had not ended before it."""
+        requests = self.uci_builds if target == D.CC_TARGET_UCI else \
+            [span for span in self.builds if span.kind == target]
+        for request in requests:
+            if request.first > cycle:
+                continue
+            writes = next((span for span in self.tables
+                           if span.kind == target and span.last >= request.first), None)
+            if writes is None or writes.last >= cycle:
+                return True
+        return False
+
+    def table_writes(self, target, after):
+        """First span of table writes for `target` that ends after `after`."""
+        return next((span for span in self.tables if span.kind == target and span.last > after),
+                    None)
+
+
+def find_instance(dut, name):
+    """The first instance directly inside the top that has a port `name`."""
+    for child in dut:
+        if getattr(child, name, None) is not None:
+            return child
+    return None
+
+
+def find_port(dut, name):
+    """The signal `name` of the first instance directly inside the top that
+    has a port of that name, or None."""
+    instance = find_instance(dut, name)
+    return None if instance is None else getattr(instance, name)
+
+
+# ===========================================================================
+# SCL commits
+# ===========================================================================
+COMMIT_KINDS = ("only engine", "idle over busy", "earlier start", "tie to SCL0")
+COMMIT_TIE = 3
+CHECK_DELAY = 16
+
+
+class CommitWatch:
+    """Commits of SCL jobs to an engine, from the scheduler's
+    scl_commit_pulse (lane e for engine e) and scl_commit_kind. Each commit
+    goes to the cover points and is checked against SCL_EN once the APB
+    writes around it are known: a commit goes only to an enabled engine, and
+    a tie only to SCL0."""
+
+    def __init__(self, dut, monitor, scoreboard, sample):
+        scheduler = getattr(dut, SCHEDULER)
+        self.dut = dut
+        self.pulse = scheduler.scl_commit_pulse
+        self.kind = scheduler.scl_commit_kind
+        self.monitor = monitor
+        self.scoreboard = scoreboard
+        self.sample = sample
+        self.commits = []
+        self.checked = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        clock_edge = RisingEdge(self.dut.clk)
+        while True:
+            if not _word(self.pulse):
+                await self.pulse.value_change
+            while True:
+                await clock_edge
+                pulse = _word(self.pulse)
+                if pulse is None:
+                    if _bit(self.dut.rst_n):
+                        raise AssertionError(f"cycle {self.monitor.cycle}: scl_commit_pulse "
+                                             "unknown")
+                    continue
+                if not pulse:
+                    break
+                if not _bit(self.dut.rst_n):
+                    continue
+                kind = _word(self.kind)
+                for engine in (0, 1):
+                    if pulse >> engine & 1:
+                        self.commits.append((self.monitor.cycle, engine, kind))
+                        self.sample(engine, kind)
+                self.check(self.monitor.cycle - CHECK_DELAY)
+
+    def check(self, before=None):
+        """Checks the commits up to cycle `before` (every commit for None)."""
+        board = self.scoreboard
+        board._catch_up_enables()
+        while self.checked < len(self.commits):
+            cycle, engine, kind = self.commits[self.checked]
+            if before is not None and cycle > before:
+                return
+            self.checked += 1
+            allowed = board.enables.engines_between(cycle, cycle)
+            if D.ENG_SCL + engine not in allowed:
+                raise AssertionError(f"cycle {cycle}: SCL job committed to {SCL_NAMES[engine]} "
+                                     f"while SCL_EN enables only ENGINE {sorted(allowed)}")
+            if kind is None or (kind == COMMIT_TIE and engine != 0):
+                raise AssertionError(f"cycle {cycle}: commit to {SCL_NAMES[engine]} with "
+                                     f"scl_commit_kind {kind}")
+
+    def count(self, engine, first=0, last=None):
+        return sum(1 for cycle, lane, _ in self.commits
+                   if lane == engine and cycle >= first and (last is None or cycle <= last))
 
 
 # ===========================================================================

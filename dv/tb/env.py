@@ -20,6 +20,7 @@ from .axi_memory import AxiMemory
 from . import coverage
 from .coverage import FunctionalCoverage
 from .defs import D
+from .engine_probes import CommitWatch
 from .firmware import OFF_CI, RING_REG, Firmware
 from .jobs import JobFactory
 from .layout_check import check_layouts
@@ -88,7 +89,7 @@ class TopEnv(uvm_env):
         self.monitor = PortMonitor(dut)
         self.memory = AxiMemory(dut, random.Random(self.rng.getrandbits(32)))
         self.apb.attach(dut, self.monitor, random.Random(self.rng.getrandbits(32)))
-        self.scoreboard.attach(self.monitor)
+        self.scoreboard.attach(self.monitor, self.apb)
         self.jobs = JobFactory(np.random.default_rng(self.rng.getrandbits(32)))
         self.firmware.attach(self)
 
@@ -98,9 +99,13 @@ class TopEnv(uvm_env):
                      "s_apb_pwdata", "s_apb_pstrb", "s_apb_pprot"):
             getattr(dut, name).value = 0
 
-    async def start(self):
+    async def start(self, internal_probes=True):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
         cocotb.start_soon(self.monitor.run())
+        self.commits = None
+        if internal_probes:
+            self.commits = CommitWatch(self.dut, self.monitor, self.scoreboard,
+                                       self.coverage.sample_commit)
         await self.reset()
         self.consumer = cocotb.start_soon(self.firmware.consumer())
 
@@ -133,6 +138,8 @@ class TopEnv(uvm_env):
                                  "after the last expected one")
         if self.monitor.reads_outstanding or self.monitor.writes_outstanding:
             raise AssertionError("AXI traffic left after the last record")
+        if self.commits is not None:
+            self.commits.check()
         await self.check_idle_registers()
 
     async def check_idle_registers(self):
@@ -187,6 +194,8 @@ class TopTest(uvm_test):
 
     max_cycles = 100_000
     backpressure = 0.0
+    # signals inside the top, which a synthesized netlist does not keep
+    internal_probes = True
     read_latency = (1, 4)
     write_latency = (0, 2)
 
@@ -200,7 +209,7 @@ class TopTest(uvm_test):
         self.env.setup(dut, seed)
         self.env.memory.set_backpressure(self.backpressure, self.read_latency, self.write_latency)
         self.watchdog = CycleWatchdog(dut, self.max_cycles, type(self).__name__, self.env.state)
-        await self.env.start()
+        await self.env.start(self.internal_probes)
         await self.scenario()
         self.env.summary(self.logger.info)
         self.drop_objection()

@@ -293,6 +293,7 @@ class Firmware(uvm_component):
         jobs, state.staged = state.staged, []
         if not jobs:
             return
+        cycle = self.monitor.cycle
         await self.write_reg(RING_REG[ring] + OFF_PI, state.pi)
         state.published += len(jobs)
         result = self.model.run()
@@ -313,7 +314,8 @@ class Firmware(uvm_component):
                 head = leaders[position]
                 entry = Expected(ring=ring, seq=record.seq, record=record, job=job,
                                  outcome=outcomes.get(position),
-                                 leader_seq=None if head is None else records[head].seq)
+                                 leader_seq=None if head is None else records[head].seq,
+                                 published=cycle)
                 job.notes["seq"] = record.seq
                 job.notes["predicted"] = record
                 self.scoreboard.expect(entry)

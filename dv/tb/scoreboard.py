@@ -3,15 +3,19 @@
 # ---------------------------------------------------------------------------
 
 import collections
+import dataclasses
 from dataclasses import dataclass, field
 
 from pyuvm import uvm_analysis_port, uvm_scoreboard
 
-from tmg_model.layout import REC_BYTES, RING_HP, RING_NP, Record
+from tmg_model.block import REG_SCL_EN, SCL_EN_RESET, SCL_EN_SCL0, scl_engines
+from tmg_model.layout import ENGINE_SCL, REC_BYTES, RING_HP, RING_NP, SCL_ENGINES, Record
 
 
 BODY_STROBES = 0xFFFF
 IRQ_SLACK = 4
+# cycles around an SCL_EN write in which both its old and its new value count
+ENABLE_SLACK = 2
 PHASE_STROBES = 0x000F
 RING_NAMES = {RING_HP: "HP", RING_NP: "NP"}
 
@@ -34,6 +38,8 @@ class Expected:
     leader_seq: int = None
     # callable(scoreboard) giving the legal records, in place of the two fields above
     resolve: object = None
+    # cycle of the PI write that made the descriptor visible
+    published: int = 0
 
 
 @dataclass
@@ -42,6 +48,41 @@ class SlotState:
     halves: set = field(default_factory=set)
     bursts: list = field(default_factory=list)
     phase_burst: object = None
+
+
+class EnableHistory:
+    """SCL_EN over time, from the APB writes and the resets that the test made.
+
+    Each span holds (first cycle, last cycle or None, value). Around a write
+    the old and the new value overlap by a few cycles, so the engines that
+    could take a job in a window are never too few.
+    """
+
+    def __init__(self):
+        self.spans = [[0, None, SCL_EN_RESET]]
+
+    def change(self, cycle, value):
+        current = self.spans[-1]
+        if current[2] == value:
+            return
+        current[1] = cycle + ENABLE_SLACK
+        self.spans.append([max(cycle - ENABLE_SLACK, current[0]), None, value])
+
+    def values_between(self, first, last):
+        return {value for start, stop, value in self.spans
+                if start <= last and (stop is None or stop >= first)}
+
+    def engines_between(self, first, last):
+        return {engine for value in self.values_between(first, last)
+                for engine in scl_engines(value)}
+
+
+def same_as_prediction(predicted, record):
+    """Field differences of a record from its prediction, taking either SCL
+    engine for an SCL result."""
+    if predicted.engine == ENGINE_SCL and record.engine in SCL_ENGINES:
+        predicted = dataclasses.replace(predicted, engine=record.engine)
+    return predicted.same_fields(record)
 
 
 def describe(record):
@@ -56,8 +97,14 @@ class Scoreboard(uvm_scoreboard):
         super().build_phase()
         self.records_ap = uvm_analysis_port("records_ap", self)
 
-    def attach(self, monitor):
+    def attach(self, monitor, apb=None):
         self.monitor = monitor
+        self.apb = apb
+        self.enables = EnableHistory()
+        self.apb_done = 0
+        self.reset_cycles = []
+        self.engine_checks = collections.Counter()
+        monitor.reset_listeners.append(self.reset_cycles.append)
         self.expected = {RING_HP: collections.deque(), RING_NP: collections.deque()}
         self.matched = {RING_HP: [], RING_NP: []}
         self.record_listeners = []
@@ -255,6 +302,8 @@ class Scoreboard(uvm_scoreboard):
             candidates = entry.resolve(self)
         else:
             candidates = [entry.record] + list(entry.alternatives)
+        engines = self.scl_engines_for(entry, record, cycle)
+        candidates = [self._with_engine(candidate, record, engines) for candidate in candidates]
         differences = [candidate.same_fields(record) for candidate in candidates]
         if all(differences):
             label = getattr(entry.job, "label", "")
@@ -263,13 +312,58 @@ class Scoreboard(uvm_scoreboard):
                 if name == "payload":
                     wanted = "".join(str(b) for b in wanted)
                     seen = "".join(str(b) for b in seen)
+                if name == "engine" and candidates[0].engine in SCL_ENGINES:
+                    wanted = f"{wanted} (SCL engines allowed: {sorted(engines)})"
                 lines.append(f"  {name:9s} expected {wanted}  seen {seen}")
             raise ScoreboardError("\n".join(lines))
+        if record.engine in SCL_ENGINES:
+            self.engine_checks[record.engine] += 1
         queue.popleft()
         self.matched[ring].append((entry, record))
         for listener in self.record_listeners:
             listener(entry, record)
         self.records_ap.write((entry, record))
+
+    # -------------------------------------------------------------------------
+    # SCL engines
+    # -------------------------------------------------------------------------
+    def _catch_up_enables(self):
+        """Applies the SCL_EN writes and the resets seen so far, in cycle order."""
+        events = [(cycle, SCL_EN_RESET) for cycle in self.reset_cycles]
+        self.reset_cycles.clear()
+        history = self.apb.history if self.apb is not None else []
+        while self.apb_done < len(history):
+            cycle, kind, address, data, strobes, error = history[self.apb_done]
+            self.apb_done += 1
+            if kind == "write" and address == REG_SCL_EN and not error and strobes & 0x1:
+                events.append((cycle, (data & SCL_EN_RESET) or SCL_EN_SCL0))
+        for cycle, value in sorted(events, key=lambda event: event[0]):
+            self.enables.change(cycle, value)
+
+    def scl_engines_for(self, entry, record, cycle):
+        """ENGINE codes that an SCL result of `entry` may carry in `cycle`.
+
+        A job is committed to an engine enabled at the commit, which lies
+        between the PI write and the record. A follower copies its leader's
+        outcome, so it carries the engine of the leader's record.
+        """
+        self._catch_up_enables()
+        if record.follower and entry.leader_seq is not None:
+            leader = self.matched_record(entry.ring, entry.leader_seq)
+            if leader is not None and leader.engine in SCL_ENGINES:
+                return {leader.engine}
+        return self.enables.engines_between(entry.published, cycle)
+
+    @staticmethod
+    def _with_engine(candidate, record, engines):
+        if candidate.engine == ENGINE_SCL and record.engine in engines:
+            return dataclasses.replace(candidate, engine=record.engine)
+        return candidate
+
+    def engines_seen(self, ring=None):
+        """Count of matched records per ENGINE code."""
+        rings = (ring,) if ring is not None else (RING_HP, RING_NP)
+        return collections.Counter(record.engine for r in rings for _, record in self.matched[r])
 
     # -------------------------------------------------------------------------
     # Firmware view

@@ -11,7 +11,8 @@ from tb.probes import ReadWatch
 from tmg_model import bp
 from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOLVED,
                               BP_UNCONVERGED, BP_WATCHDOG, ENGINE_BP, ENGINE_SCL, RING_HP,
-                              RING_NP, ST_ABORTED, TERM_BOTH, TERM_CRC, TERM_G, Record)
+                              RING_NP, SCL_ENGINES, ST_ABORTED, TERM_BOTH, TERM_CRC, TERM_G,
+                              Record)
 
 DCI_SHAPES = [(36, 108), (48, 216), (64, 216), (64, 432), (88, 864), (124, 432), (164, 864),
               (60, 1728)]
@@ -107,7 +108,8 @@ class BpAwgnSweep(TopTest):
                 await fw.submit(RING_HP, batch)
         await fw.submit(RING_NP, [jobs.pbch(es_n0_db=-6.0, list_log2=3, **bp_fields())])
         await env.finish()
-        engines = {record.engine for _, record in env.scoreboard.matched[RING_HP]}
+        engines = {ENGINE_SCL if record.engine in SCL_ENGINES else record.engine
+                   for _, record in env.scoreboard.matched[RING_HP]}
         if not {ENGINE_BP, ENGINE_SCL} <= engines:
             raise AssertionError(f"the sweep reached engines {sorted(engines)}, not both BP and "
                                  "SCL")

@@ -15,6 +15,7 @@ PERSIST = 1 << D.EI_PERSIST_BIT
 FIRST_VALID = 1 << D.EF_VALID_BIT
 FIRST_UNCORR = 1 << D.EF_UNCORR_BIT
 WHERE_MASK = (1 << D.EF_WHERE_W) - 1
+ENGINE_MASK = error_regs.FIRST_ENGINE
 STORE_WHERE_MASK = 0xFF
 IRQ_ECC_CORR = 1 << D.IRQ_ECC_CORR_BIT
 IRQ_ECC_UNCORR = 1 << D.IRQ_ECC_UNCORR_BIT
@@ -29,14 +30,14 @@ def inject_value(bit0, bit1=0, double=False, persist=False):
 
 
 def first_fields(uncorrectable, syndrome):
-    """ECC_FIRST of a store error, WHERE left out."""
+    """ECC_FIRST of a store error, WHERE and ENGINE left out."""
     return (FIRST_VALID | (FIRST_UNCORR if uncorrectable else 0)
             | (D.ECC_MEM_STORE << D.EF_MEM_LSB) | (syndrome << D.EF_SYNDROME_LSB))
 
 
 def ecc_failed(entry):
     """Record of a job whose second SCL load met an uncorrectable store error;
-    the SCL result completed it."""
+    the SCL result completed it, with the ENGINE of either SCL engine."""
     return Record(ring=entry.ring, seq=entry.seq, tag=entry.record.tag, status=D.ST_ERR_ECC,
                   retried=1, engine=ENGINE_SCL)
 
@@ -54,6 +55,7 @@ class EccTest(TopTest):
         self.model = error_regs.install(self.fw)
         self.corr = 0
         self.uncorr = 0
+        self.captured = 0
 
     async def arm(self, value):
         await self.fw.write_reg(D.REG_ECC_INJECT, value)
@@ -70,7 +72,12 @@ class EccTest(TopTest):
         await fw.wait_records(40_000)
         return entry
 
-    async def expect_counts(self, what, first=None, first_where=None):
+    async def expect_counts(self, what, first=None, first_where=None,
+                            engines=error_regs.SCL_LOADERS):
+        """With `first`, ECC_FIRST holds it outside WHERE and ENGINE, ENGINE
+        names one of `engines` (the loaders of BP-off jobs by default, as
+        either SCL engine may take them), and with `first_where` the capture
+        is the one held from before."""
         fw, model = self.fw, self.model
         model.expect_count(D.REG_ECC_CORR, self.corr)
         model.expect_count(D.REG_ECC_UNCORR, self.uncorr)
@@ -81,15 +88,23 @@ class EccTest(TopTest):
                 raise AssertionError(f"{what}: {name} {value}, expected {expected}")
         value = await fw.read_reg(D.REG_ECC_FIRST)
         if first is not None:
-            if value & ~WHERE_MASK != first:
+            if value & ~(WHERE_MASK | ENGINE_MASK) != first:
                 raise AssertionError(f"{what}: ECC_FIRST {value:#010x}, expected {first:#010x} "
-                                     "outside WHERE")
+                                     "outside WHERE and ENGINE")
+            if error_regs.first_engine(value) not in engines:
+                raise AssertionError(f"{what}: ECC_FIRST ENGINE {error_regs.first_engine(value)}, "
+                                     f"the loading engine is one of {list(engines)}")
             if value & WHERE_MASK & ~STORE_WHERE_MASK:
                 raise AssertionError(f"{what}: ECC_FIRST WHERE {value & WHERE_MASK:#x} is not a "
                                      "store slot and row")
             if first_where is not None and value & WHERE_MASK != first_where:
                 raise AssertionError(f"{what}: ECC_FIRST WHERE {value & WHERE_MASK:#x}, held "
                                      f"value {first_where:#x}")
+            if first_where is not None and value & ENGINE_MASK != self.captured & ENGINE_MASK:
+                raise AssertionError(f"{what}: ECC_FIRST ENGINE {error_regs.first_engine(value)}, "
+                                     f"held value {error_regs.first_engine(self.captured)}")
+            if first_where is None:
+                self.captured = value
             model.expect_first(value)
         elif value != model.apb_read(D.REG_ECC_FIRST)[0]:
             raise AssertionError(f"{what}: ECC_FIRST {value:#010x}, expected "

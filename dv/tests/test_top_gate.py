@@ -56,6 +56,7 @@ class KnownAfterReset(TopTest):
     0 or 1, which stays so while it idles."""
 
     max_cycles = 1_000
+    internal_probes = False
 
     async def scenario(self):
         dut = self.env.dut
@@ -90,6 +91,7 @@ class ShortDecode(TopTest):
     reset still at x."""
 
     max_cycles = 40_000
+    internal_probes = False
 
     async def scenario(self):
         fw, jobs = self.fw, self.jobs

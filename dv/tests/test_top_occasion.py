@@ -427,7 +427,8 @@ class OccasionTarget(TopTest):
         seed = os.environ.get("COCOTB_RANDOM_SEED", "?")
         engines = [record.engine for _, record in env.scoreboard.matched[RING_HP]]
         self.logger.info(f"{groups} decode groups, {ue_found} records found, BP resolved "
-                         f"{engines.count(1)}, SCL {engines.count(2)}")
+                         f"{engines.count(1)}, SCL0 {engines.count(2)}, SCL1 "
+                         f"{engines.count(3)}")
         print(f"occasion cycles: {cycles} ({kind}, seed {seed})", flush=True)
         if self.grouped == (groups == len(occasion)):
             raise AssertionError(f"{groups} decode groups in the {kind} occasion")

@@ -10,12 +10,13 @@ from tmg_model.block import UNIT_REGS
 from tmg_model.layout import RING_HP, RING_NP
 
 MAPPED = sorted({D.REG_ID, D.REG_CTRL, D.REG_STATUS, D.REG_IRQ_STATUS, D.REG_IRQ_ENABLE,
+                 D.REG_SCL_EN,
                  *range(D.REG_HP_BASE_LO, D.REG_HP_CI + 4, 4),
                  *range(D.REG_NP_BASE_LO, D.REG_NP_CI + 4, 4),
                  *range(D.REG_CQ_BASE_LO, D.REG_CQ_CI + 4, 4),
                  D.REG_ECC_CORR, D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR,
                  D.REG_WDOG_EXP, *UNIT_REGS})
-WRITABLE = [D.REG_IRQ_ENABLE, D.REG_HP_BASE_LO, D.REG_HP_BASE_HI, D.REG_NP_BASE_LO,
+WRITABLE = [D.REG_IRQ_ENABLE, D.REG_SCL_EN, D.REG_HP_BASE_LO, D.REG_HP_BASE_HI, D.REG_NP_BASE_LO,
             D.REG_NP_BASE_HI, D.REG_CQ_BASE_LO, D.REG_CQ_BASE_HI, *sorted(UNIT_REGS)]
 READ_ONLY = [D.REG_ID, D.REG_STATUS, D.REG_HP_CI, D.REG_NP_CI, D.REG_CQ_PI, D.REG_ECC_CORR,
              D.REG_ECC_UNCORR, D.REG_ECC_FIRST, D.REG_INTERNAL_ERR, D.REG_WDOG_EXP]
@@ -45,7 +46,7 @@ class RegisterAccess(TopTest):
 
         for address in MAPPED:
             await compare(address)
-        for address in (0x014, 0x034, 0x05C, 0x07C, 0x0B8, 0x100, 0xFFC):
+        for address in (0x018, 0x034, 0x05C, 0x07C, 0x0B8, 0x100, 0xFFC):
             await compare(address)
         for address in (0x001, 0x002, 0x023, 0x06E):
             await compare(address)
@@ -59,6 +60,12 @@ class RegisterAccess(TopTest):
         for address in READ_ONLY:
             await fw.write_reg(address, 0xFFFFFFFF)
             await compare(address)
+
+        # SCL_EN never holds two zeros
+        for value, strobes in ((0x0, 0x1), (0x2, 0x1), (0x0, 0xE), (0xFFFF_FFFC, 0xF),
+                               (0x2, 0xF), (0x1, 0x0), (0x3, 0x1)):
+            await fw.write_reg(D.REG_SCL_EN, value, strb=strobes)
+            await compare(D.REG_SCL_EN)
 
         # ring sizes and indices
         for size in (0, 1, 2, 1024, 1025, 0x7FF, 16):

@@ -12,6 +12,7 @@ from tmg_model.layout import RING_HP, RING_NP
 
 # registers whose reset value is fixed, with the ring registers
 RESET_CHECKED = [D.REG_ID, D.REG_CTRL, D.REG_STATUS, D.REG_IRQ_STATUS, D.REG_IRQ_ENABLE,
+                 D.REG_SCL_EN,
                  D.REG_HP_BASE_LO, D.REG_HP_BASE_HI, D.REG_HP_SIZE, D.REG_HP_PI, D.REG_HP_CI,
                  D.REG_NP_BASE_LO, D.REG_NP_BASE_HI, D.REG_NP_SIZE, D.REG_NP_PI, D.REG_NP_CI,
                  D.REG_CQ_BASE_LO, D.REG_CQ_BASE_HI, D.REG_CQ_SIZE, D.REG_CQ_PI, D.REG_CQ_CI,
@@ -60,6 +61,7 @@ class ResetMidTraffic(TopTest):
                          f"of {beats} sent")
 
         # reset, with an access in the first cycle after it
+        await fw.write_reg(D.REG_SCL_EN, 0x2)
         fw.mode = "off"
         await FallingEdge(env.dut.clk)
         env.dut.rst_n.value = 0
