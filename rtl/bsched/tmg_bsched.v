@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_bsched.v : decode job scheduler for slots, BP and SCL
+// tmg_bsched.v : decode job scheduler for slots, BP and two SCL engines
 // ---------------------------------------------------------------------------
 `default_nettype none
 
@@ -36,6 +36,7 @@ module tmg_bsched (
     cc_req_k,
     cc_req_e,
     cc_done_pulse,
+    scl_enable,
     scl_next_free,
     scl_next_discard_pulse,
     scl_job_valid,
@@ -86,6 +87,13 @@ module tmg_bsched (
   localparam integer RNTI_CNT_W = 3;
   localparam integer TYPE_W = 4;
   localparam integer STATUS_W = 8;
+  localparam integer ENGINES = SCL_ENGINES;
+
+  // Commit kinds of scl_commit_kind
+  localparam [1:0] COMMIT_ONLY = 2'd0;
+  localparam [1:0] COMMIT_IDLE = 2'd1;
+  localparam [1:0] COMMIT_EARLIER = 2'd2;
+  localparam [1:0] COMMIT_TIE = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -126,28 +134,29 @@ module tmg_bsched (
   output wire [E_W-1:0] cc_req_e;
   input wire cc_done_pulse;
 
-  // SCL engine
-  input wire scl_next_free;
-  output wire scl_next_discard_pulse;
-  output wire scl_job_valid;
-  input wire scl_job_ready;
-  output wire [SLOT_W-1:0] scl_job_slot;
-  output wire [LIST_LOG2_W-1:0] scl_job_list_log2;
-  output wire [LOG2N_W-1:0] scl_job_log2n;
-  output wire [K_W-1:0] scl_job_k;
-  output wire [TYPE_W-1:0] scl_job_type;
-  output wire [RNTI_CNT_W-1:0] scl_job_rnti_cnt;
-  output wire [RNTI_MAX*RNTI_W-1:0] scl_job_rnti;
-  input wire scl_res_valid;
-  output wire scl_res_ready;
-  input wire [STATUS_W-1:0] scl_res_status;
-  input wire scl_res_found;
-  input wire [1:0] scl_res_rnti_idx;
-  input wire [PM_W-1:0] scl_res_metric;
-  input wire [PAYLOAD_W-1:0] scl_res_payload;
-  output wire scl_abort_pulse;
+  // SCL engines, lane e for engine e
+  input wire [ENGINES-1:0] scl_enable;
+  input wire [ENGINES-1:0] scl_next_free;
+  output wire [ENGINES-1:0] scl_next_discard_pulse;
+  output wire [ENGINES-1:0] scl_job_valid;
+  input wire [ENGINES-1:0] scl_job_ready;
+  output wire [ENGINES*SLOT_W-1:0] scl_job_slot;
+  output wire [ENGINES*LIST_LOG2_W-1:0] scl_job_list_log2;
+  output wire [ENGINES*LOG2N_W-1:0] scl_job_log2n;
+  output wire [ENGINES*K_W-1:0] scl_job_k;
+  output wire [ENGINES*TYPE_W-1:0] scl_job_type;
+  output wire [ENGINES*RNTI_CNT_W-1:0] scl_job_rnti_cnt;
+  output wire [ENGINES*RNTI_MAX*RNTI_W-1:0] scl_job_rnti;
+  input wire [ENGINES-1:0] scl_res_valid;
+  output wire [ENGINES-1:0] scl_res_ready;
+  input wire [ENGINES*STATUS_W-1:0] scl_res_status;
+  input wire [ENGINES-1:0] scl_res_found;
+  input wire [ENGINES*2-1:0] scl_res_rnti_idx;
+  input wire [ENGINES*PM_W-1:0] scl_res_metric;
+  input wire [ENGINES*PAYLOAD_W-1:0] scl_res_payload;
+  output wire [ENGINES-1:0] scl_abort_pulse;
   input wire [WDOG_W-1:0] wdog_scl;
-  output wire scl_wdog_pulse;
+  output wire [ENGINES-1:0] scl_wdog_pulse;
 
   // BP engine
   input wire bp_next_free;
@@ -174,32 +183,33 @@ module tmg_bsched (
   output wire bp_abort_pulse;
 
   integer                       slot;
+  integer                       lane;
 
   // ===========================================================================
   // Job store
   // ===========================================================================
   // One entry per store slot, written when the job is accepted. The slot
   // index is the job's name inside the scheduler.
-  reg                           ring_reg           [0:SLOTS-1];
-  reg     [          ROB_W-1:0] rob_reg            [0:SLOTS-1];
-  reg     [         TYPE_W-1:0] type_reg           [0:SLOTS-1];
-  reg     [        LOG2N_W-1:0] log2n_reg          [0:SLOTS-1];
-  reg     [            K_W-1:0] k_reg              [0:SLOTS-1];
-  reg     [            E_W-1:0] e_reg              [0:SLOTS-1];
-  reg     [    LIST_LOG2_W-1:0] list_reg           [0:SLOTS-1];
-  reg     [     RNTI_CNT_W-1:0] rnti_cnt_reg       [0:SLOTS-1];
-  reg     [RNTI_MAX*RNTI_W-1:0] rnti_reg           [0:SLOTS-1];
-  reg     [         ADDR_W-1:0] in_addr_reg        [0:SLOTS-1];
-  reg                           link_reg           [0:SLOTS-1];
-  reg     [         ADDR_W-1:0] link_addr_reg      [0:SLOTS-1];
-  reg     [                1:0] term_reg           [0:SLOTS-1];
-  reg     [      BP_ITER_W-1:0] iter_cap_reg       [0:SLOTS-1];
-  reg     [     BP_SCALE_W-1:0] scale_reg          [0:SLOTS-1];
-  reg     [       STATUS_W-1:0] status_reg         [0:SLOTS-1];
+  reg                           ring_reg            [0:SLOTS-1];
+  reg     [          ROB_W-1:0] rob_reg             [0:SLOTS-1];
+  reg     [         TYPE_W-1:0] type_reg            [0:SLOTS-1];
+  reg     [        LOG2N_W-1:0] log2n_reg           [0:SLOTS-1];
+  reg     [            K_W-1:0] k_reg               [0:SLOTS-1];
+  reg     [            E_W-1:0] e_reg               [0:SLOTS-1];
+  reg     [    LIST_LOG2_W-1:0] list_reg            [0:SLOTS-1];
+  reg     [     RNTI_CNT_W-1:0] rnti_cnt_reg        [0:SLOTS-1];
+  reg     [RNTI_MAX*RNTI_W-1:0] rnti_reg            [0:SLOTS-1];
+  reg     [         ADDR_W-1:0] in_addr_reg         [0:SLOTS-1];
+  reg                           link_reg            [0:SLOTS-1];
+  reg     [         ADDR_W-1:0] link_addr_reg       [0:SLOTS-1];
+  reg     [                1:0] term_reg            [0:SLOTS-1];
+  reg     [      BP_ITER_W-1:0] iter_cap_reg        [0:SLOTS-1];
+  reg     [     BP_SCALE_W-1:0] scale_reg           [0:SLOTS-1];
+  reg     [       STATUS_W-1:0] status_reg          [0:SLOTS-1];
   reg     [          SLOTS-1:0] status_load;
-  reg     [       STATUS_W-1:0] status_value       [0:SLOTS-1];
-  reg     [      BP_ITER_W-1:0] bp_iters_reg       [0:SLOTS-1];
-  reg     [     BP_CLASS_W-1:0] bp_class_reg       [0:SLOTS-1];
+  reg     [       STATUS_W-1:0] status_value        [0:SLOTS-1];
+  reg     [      BP_ITER_W-1:0] bp_iters_reg        [0:SLOTS-1];
+  reg     [     BP_CLASS_W-1:0] bp_class_reg        [0:SLOTS-1];
 
   // ===========================================================================
   // Slot state
@@ -228,22 +238,27 @@ module tmg_bsched (
   reg     [          SLOTS-1:0] ring_aborting;
   reg                           dispatch_valid_reg;
   reg     [         SLOT_W-1:0] dispatch_slot_reg;
-  wire                          run_valid_reg;
-  wire    [         SLOT_W-1:0] run_slot_reg;
-  wire    [         SLOT_W-1:0] commit_slot_reg;
+  wire    [        ENGINES-1:0] scl_run_valid;
+  wire    [        ENGINES-1:0] scl_commit_valid;
+  wire    [ ENGINES*SLOT_W-1:0] scl_commit_slot;
+  reg     [        ENGINES-1:0] scl_committed_ready;
   wire                          bp_run_valid_reg;
   wire    [         SLOT_W-1:0] bp_run_slot_reg;
+  wire                          bp_commit_valid_reg;
   wire    [         SLOT_W-1:0] bp_commit_slot_reg;
-  reg     [                1:0] committed_ready;
+  reg                           bp_committed_ready;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       hp_mask[slot] = ring_reg[slot] == RING_HP;
       ring_aborting[slot] = hp_mask[slot] ? abort_hp : abort_np;
     end
-    committed_ready[0] = !ended_reg[commit_slot_reg] && filled_reg[commit_slot_reg]
-                      && !ring_aborting[commit_slot_reg];
-    committed_ready[1] = !ended_reg[bp_commit_slot_reg] && filled_reg[bp_commit_slot_reg]
+    for (lane = 0; lane < ENGINES; lane = lane + 1) begin
+      scl_committed_ready[lane] = !ended_reg[scl_commit_slot[lane*SLOT_W+:SLOT_W]]
+                               && filled_reg[scl_commit_slot[lane*SLOT_W+:SLOT_W]]
+                               && !ring_aborting[scl_commit_slot[lane*SLOT_W+:SLOT_W]];
+    end
+    bp_committed_ready = !ended_reg[bp_commit_slot_reg] && filled_reg[bp_commit_slot_reg]
                       && !ring_aborting[bp_commit_slot_reg];
   end
 
@@ -251,7 +266,8 @@ module tmg_bsched (
   // Queues
   // ===========================================================================
   // A job waits in one queue at a time: dispatch to rate recovery, then the
-  // queue of its ring for BP or for SCL.
+  // queue of its ring for BP or for SCL. Both SCL engines take from the
+  // same two SCL queues.
   reg  [SLOTS-1:0] queue_ready;
   reg  [SLOTS-1:0] dispatch_ready;
   wire [SLOTS-1:0] dispatch_oldest;
@@ -282,15 +298,11 @@ module tmg_bsched (
 
   wire [SLOTS-1:0] rr_done_hot;
   wire [SLOTS-1:0] dispatch_hot;
-  wire [SLOTS-1:0] commit_hot;
-  wire [SLOTS-1:0] run_hot;
   wire [SLOTS-1:0] bp_commit_hot;
   wire [SLOTS-1:0] bp_run_hot;
 
   assign rr_done_hot = decode(rr_done_slot);
   assign dispatch_hot = decode(dispatch_slot_reg);
-  assign commit_hot = decode(commit_slot_reg);
-  assign run_hot = decode(run_slot_reg);
   assign bp_commit_hot = decode(bp_commit_slot_reg);
   assign bp_run_hot = decode(bp_run_slot_reg);
 
@@ -392,16 +404,15 @@ module tmg_bsched (
   // ===========================================================================
   // Commit to the next-job buffers
   // ===========================================================================
-  wire [SLOTS-1:0] commit_choice;
-  wire             commit_fire;
-  wire             commit_valid_reg;
-  wire             offer_reg;
-  wire [SLOTS-1:0] bp_commit_choice;
-  wire             bp_commit_fire;
-  wire             bp_commit_valid_reg;
-  wire             bp_offer_reg;
-  wire             bp_miss;
-  reg  [SLOTS-1:0] enter_one_hot;
+  wire [      SLOTS-1:0] commit_choice;
+  wire                   commit_fire;
+  wire [SLOTS*SLOTS-1:0] age_order;
+  wire [      SLOTS-1:0] bp_commit_choice;
+  wire                   bp_commit_fire;
+  wire                   bp_commit_open;
+  wire                   bp_offer_reg;
+  wire                   bp_miss;
+  reg  [      SLOTS-1:0] enter_one_hot;
 
   always @(*) begin
     enter_one_hot = {SLOTS{1'b0}};
@@ -421,6 +432,7 @@ module tmg_bsched (
       .dispatch_ready  (dispatch_ready),
       .dispatch_oldest (dispatch_oldest),
       .enter_one_hot   (enter_one_hot),
+      .age_order       (age_order),
       .hp_ready        (hp_ready),
       .np_ready        (np_ready),
       .commit_choice   (commit_choice),
@@ -431,61 +443,131 @@ module tmg_bsched (
       .bp_commit_fire  (bp_commit_fire)
   );
 
-  assign scl_job_valid = offer_reg;
-  assign scl_job_slot = commit_slot_reg;
-  assign scl_job_list_log2 = list_reg[commit_slot_reg];
-  assign scl_job_log2n = log2n_reg[commit_slot_reg];
-  assign scl_job_k = k_reg[commit_slot_reg];
-  assign scl_job_type = type_reg[commit_slot_reg];
-  assign scl_job_rnti_cnt = rnti_cnt_reg[commit_slot_reg];
-  assign scl_job_rnti = rnti_reg[commit_slot_reg];
+  assign bp_commit_fire = bp_commit_open && (bp_commit_choice != {SLOTS{1'b0}});
 
-  assign bp_job_valid = bp_offer_reg;
-  assign bp_job_slot = bp_commit_slot_reg;
-  assign bp_job_log2n = log2n_reg[bp_commit_slot_reg];
-  assign bp_job_k = k_reg[bp_commit_slot_reg];
-  assign bp_job_type = type_reg[bp_commit_slot_reg];
-  assign bp_job_rnti_cnt = rnti_cnt_reg[bp_commit_slot_reg];
-  assign bp_job_rnti = rnti_reg[bp_commit_slot_reg];
-  assign bp_job_term = term_reg[bp_commit_slot_reg];
-  assign bp_job_iter_cap = iter_cap_reg[bp_commit_slot_reg];
-  assign bp_job_scale = scale_reg[bp_commit_slot_reg];
+  // ===========================================================================
+  // SCL engine choice
+  // ===========================================================================
+  // The job at the head of the SCL queues goes to an enabled engine whose
+  // next set is open: an idle engine first, then the engine whose running
+  // job started earlier, SCL0 on a tie. An enable of 2'b00 never comes from
+  // the register, and is taken as SCL0 alone so that no job is stranded.
+  wire [ENGINES-1:0] scl_open;
+  wire [ENGINES-1:0] scl_enable_used;
+  wire [ENGINES-1:0] scl_able;
+  wire [ENGINES-1:0] scl_job_fire;
+  reg  [ENGINES-1:0] scl_pick;
+  reg  [        1:0] scl_pick_kind;
+  reg                start_tie_reg;
+  reg                scl1_first_reg;
+  wire [ENGINES-1:0] scl_commit_pulse;
+  // Read by the top-level cover points only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        1:0] scl_commit_kind;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scl_enable_used = (scl_enable == {ENGINES{1'b0}}) ? 2'b01 : scl_enable;
+  assign scl_able = scl_enable_used & scl_open;
+  assign scl_job_fire = scl_job_valid & scl_job_ready;
+
+  always @(*) begin
+    scl_pick = 2'b00;
+    scl_pick_kind = COMMIT_ONLY;
+    case (scl_able)
+      2'b01:   scl_pick = 2'b01;
+      2'b10:   scl_pick = 2'b10;
+      2'b11: begin
+        if (scl_run_valid[0] != scl_run_valid[1]) begin
+          scl_pick = scl_run_valid[0] ? 2'b10 : 2'b01;
+          scl_pick_kind = COMMIT_IDLE;
+        end else if (!scl_run_valid[0] || start_tie_reg) begin
+          scl_pick = 2'b01;
+          scl_pick_kind = COMMIT_TIE;
+        end else begin
+          scl_pick = scl1_first_reg ? 2'b10 : 2'b01;
+          scl_pick_kind = COMMIT_EARLIER;
+        end
+      end
+      default: scl_pick = 2'b00;
+    endcase
+  end
+
+  assign scl_commit_pulse = (commit_choice != {SLOTS{1'b0}}) ? scl_pick : 2'b00;
+  assign scl_commit_kind = scl_pick_kind;
+  assign commit_fire = scl_commit_pulse != 2'b00;
+
+  // Start order of the running jobs, read only while both engines run
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_tie_reg  <= 1'b0;
+      scl1_first_reg <= 1'b0;
+    end else if (scl_job_fire != 2'b00) begin
+      start_tie_reg  <= scl_job_fire == 2'b11;
+      scl1_first_reg <= scl_job_fire == 2'b01;
+    end
+  end
 
   // ===========================================================================
   // Code construction
   // ===========================================================================
-  // One build at a time. A commit waiting for tables is granted the port when
-  // no build is open, and when both engines wait the grant alternates, so
-  // neither commit waits for more than one build of the other.
-  reg               cc_busy_reg;
-  reg               cc_valid_reg;
-  reg               cc_owner_bp_reg;
-  reg               cc_last_bp_reg;
-  wire              cc_want_scl;
-  wire              cc_want_bp;
-  wire              cc_grant;
-  wire              cc_grant_bp;
-  wire              cc_fire;
-  wire              cc_done;
-  wire [SLOT_W-1:0] cc_slot;
+  // One build at a time. Among the engines whose committed job waits for
+  // tables, the oldest job is granted the port. Every later job is younger
+  // than a waiting one, so a wait is bounded by the older jobs present.
+  reg                cc_busy_reg;
+  reg                cc_valid_reg;
+  reg  [        1:0] cc_owner_reg;
+  wire [ENGINES-1:0] scl_cc_want;
+  wire [ENGINES-1:0] scl_cc_pick;
+  wire               bp_cc_want;
+  wire               bp_cc_pick;
+  wire [ SLOT_W-1:0] scl0_cc_slot;
+  wire [ SLOT_W-1:0] scl1_cc_slot;
+  wire               scl0_over_scl1;
+  wire               scl0_over_bp;
+  wire               scl1_over_bp;
+  wire               cc_grant;
+  wire               cc_fire;
+  wire               cc_done;
+  reg  [ SLOT_W-1:0] cc_slot;
 
-  assign cc_grant = !cc_busy_reg && (cc_want_scl || cc_want_bp);
-  assign cc_grant_bp = cc_want_bp && (!cc_want_scl || !cc_last_bp_reg);
+  function automatic older;
+    input [SLOT_W-1:0] first;
+    input [SLOT_W-1:0] second;
+    input [SLOTS*SLOTS-1:0] ages;
+    reg [SLOTS-1:0] row;
+    begin
+      row   = ages[first*SLOTS+:SLOTS];
+      older = row[second];
+    end
+  endfunction
+
+  assign scl0_cc_slot = scl_commit_slot[0+:SLOT_W];
+  assign scl1_cc_slot = scl_commit_slot[SLOT_W+:SLOT_W];
+  assign scl0_over_scl1 = older(scl0_cc_slot, scl1_cc_slot, age_order);
+  assign scl0_over_bp = older(scl0_cc_slot, bp_commit_slot_reg, age_order);
+  assign scl1_over_bp = older(scl1_cc_slot, bp_commit_slot_reg, age_order);
+
+  // The committed slots differ, so each pair has one older member
+  assign scl_cc_pick[0] = scl_cc_want[0] && (!bp_cc_want || scl0_over_bp)
+                       && (!scl_cc_want[1] || scl0_over_scl1);
+  assign scl_cc_pick[1] = scl_cc_want[1] && (!bp_cc_want || scl1_over_bp)
+                       && (!scl_cc_want[0] || !scl0_over_scl1);
+  assign bp_cc_pick = bp_cc_want && (!scl_cc_want[0] || !scl0_over_bp)
+                   && (!scl_cc_want[1] || !scl1_over_bp);
+  assign cc_grant = !cc_busy_reg && ((scl_cc_pick != 2'b00) || bp_cc_pick);
   assign cc_fire = cc_valid_reg && cc_req_ready;
   assign cc_done = cc_done_pulse && cc_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cc_busy_reg     <= 1'b0;
-      cc_valid_reg    <= 1'b0;
-      cc_owner_bp_reg <= 1'b0;
-      cc_last_bp_reg  <= 1'b0;
+      cc_busy_reg  <= 1'b0;
+      cc_valid_reg <= 1'b0;
+      cc_owner_reg <= CC_TARGET_SCL;
     end else begin
       if (cc_grant) begin
-        cc_busy_reg     <= 1'b1;
-        cc_valid_reg    <= 1'b1;
-        cc_owner_bp_reg <= cc_grant_bp;
-        cc_last_bp_reg  <= cc_grant_bp;
+        cc_busy_reg <= 1'b1;
+        cc_valid_reg <= 1'b1;
+        cc_owner_reg <= bp_cc_pick ? CC_TARGET_BP : scl_cc_pick[1] ? CC_TARGET_SCL1 : CC_TARGET_SCL;
       end else if (cc_fire) begin
         cc_valid_reg <= 1'b0;
       end
@@ -495,45 +577,165 @@ module tmg_bsched (
     end
   end
 
-  assign cc_slot = cc_owner_bp_reg ? bp_commit_slot_reg : commit_slot_reg;
+  always @(*) begin
+    case (cc_owner_reg)
+      CC_TARGET_BP:   cc_slot = bp_commit_slot_reg;
+      CC_TARGET_SCL1: cc_slot = scl1_cc_slot;
+      default:        cc_slot = scl0_cc_slot;
+    endcase
+  end
+
   assign cc_req_valid = cc_valid_reg;
-  assign cc_req_target = cc_owner_bp_reg ? CC_TARGET_BP : CC_TARGET_SCL;
+  assign cc_req_target = cc_owner_reg;
   assign cc_req_type = type_reg[cc_slot];
   assign cc_req_log2n = log2n_reg[cc_slot];
   assign cc_req_k = k_reg[cc_slot];
   assign cc_req_e = e_reg[cc_slot];
 
   // ===========================================================================
-  // Engines
+  // SCL engines
   // ===========================================================================
-  // An SCL store error or expiry is retried once from memory and comes back
-  // to SCL. A BP store error is retried the same way and comes back to BP,
-  // and a BP miss moves the job to the SCL queue of its ring with its slot
-  // full.
-  wire run_first_event;
-  wire run_abort_seen;
-  wire run_expired;
-  wire run_retry;
-  wire run_result;
-  wire scl_claim;
-  wire scl_take;
-  wire out_open;
+  // An SCL store error or expiry is retried once from memory and goes back to
+  // the SCL queue, so the retry can run on either engine. SCL0's result takes
+  // the output first. An engine result holds the output select for its cycle
+  // also when it is retried, so the abort inputs never reach that select.
+  wire                        out_open;
+  wire [         ENGINES-1:0] scl_offer;
+  wire [         ENGINES-1:0] scl_expired;
+  wire [         ENGINES-1:0] scl_first_event;
+  wire [         ENGINES-1:0] scl_abort_seen;
+  wire [         ENGINES-1:0] scl_retry;
+  wire [         ENGINES-1:0] scl_claim;
+  wire [         ENGINES-1:0] scl_result;
+  wire [         ENGINES-1:0] scl_take;
+  wire [   ENGINES*SLOTS-1:0] scl_commit_hot;
+  wire [   ENGINES*SLOTS-1:0] scl_run_hot;
+  wire [ENGINES*RESULT_W-1:0] scl_word;
+
+  assign scl_take[0] = scl_result[0] && out_open;
+  assign scl_take[1] = scl_result[1] && out_open && !scl_claim[0];
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_scl
+      localparam [1:0] ENGINE_CODE = (engine == 0) ? ENG_SCL : ENG_SCL1;
+      localparam [1:0] CC_TARGET = (engine == 0) ? CC_TARGET_SCL : CC_TARGET_SCL1;
+
+      wire [         SLOT_W-1:0] commit_slot;
+      wire [         SLOT_W-1:0] run_slot;
+      wire [       STATUS_W-1:0] status_in;
+      wire                       aborted;
+      wire [       STATUS_W-1:0] status;
+      wire                       found;
+      wire [RNTI_MAX*RNTI_W-1:0] rnti_list;
+      wire [                1:0] rnti_idx;
+      wire [         RNTI_W-1:0] rnti;
+      wire                       dci;
+      reg  [       RESULT_W-1:0] word;
+
+      tmg_bsched_engine #(
+          .WATCHDOG(1)
+      ) u_engine (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .next_free      (scl_next_free[engine]),
+          .commit_open    (scl_open[engine]),
+          .choice         (commit_choice),
+          .commit_fire    (scl_commit_pulse[engine]),
+          .commit_valid   (scl_commit_valid[engine]),
+          .commit_slot    (commit_slot),
+          .committed_ended(ended_reg[commit_slot]),
+          .committed_ready(scl_committed_ready[engine]),
+          .cc_want        (scl_cc_want[engine]),
+          .cc_grant       (cc_grant && scl_cc_pick[engine]),
+          .cc_done        (cc_done && (cc_owner_reg == CC_TARGET)),
+          .job_valid      (scl_offer[engine]),
+          .job_ready      (scl_job_ready[engine]),
+          .discard_pulse  (scl_next_discard_pulse[engine]),
+          .run_valid      (scl_run_valid[engine]),
+          .run_slot       (run_slot),
+          .res_valid      (scl_res_valid[engine]),
+          .run_done       (scl_retry[engine] || scl_take[engine]),
+          .abort_seen     (scl_abort_seen[engine]),
+          .abort_pulse    (scl_abort_pulse[engine]),
+          .wdog_limit     (wdog_scl),
+          .wdog_pulse     (scl_wdog_pulse[engine]),
+          .expired        (scl_expired[engine])
+      );
+
+      assign scl_commit_slot[engine*SLOT_W+:SLOT_W] = commit_slot;
+      assign scl_commit_hot[engine*SLOTS+:SLOTS] = decode(commit_slot);
+      assign scl_run_hot[engine*SLOTS+:SLOTS] = decode(run_slot);
+
+      // Job offer
+      assign scl_job_valid[engine] = scl_offer[engine];
+      assign scl_job_slot[engine*SLOT_W+:SLOT_W] = commit_slot;
+      assign scl_job_list_log2[engine*LIST_LOG2_W+:LIST_LOG2_W] = list_reg[commit_slot];
+      assign scl_job_log2n[engine*LOG2N_W+:LOG2N_W] = log2n_reg[commit_slot];
+      assign scl_job_k[engine*K_W+:K_W] = k_reg[commit_slot];
+      assign scl_job_type[engine*TYPE_W+:TYPE_W] = type_reg[commit_slot];
+      assign scl_job_rnti_cnt[engine*RNTI_CNT_W+:RNTI_CNT_W] = rnti_cnt_reg[commit_slot];
+      assign scl_job_rnti[engine*RNTI_MAX*RNTI_W+:RNTI_MAX*RNTI_W] = rnti_reg[commit_slot];
+
+      // Result
+      assign status_in = scl_res_status[engine*STATUS_W+:STATUS_W];
+      assign scl_first_event[engine] = ((status_in == ST_ERR_ECC) || scl_expired[engine])
+                                    && !retried_reg[run_slot];
+      assign scl_abort_seen[engine] = aborted_reg[run_slot] || ring_aborting[run_slot];
+      assign scl_claim[engine] = scl_res_valid[engine] && scl_run_valid[engine];
+      assign scl_retry[engine] = scl_claim[engine] && scl_first_event[engine]
+                              && !scl_abort_seen[engine];
+      assign scl_result[engine] = scl_claim[engine] && !scl_retry[engine];
+      assign scl_res_ready[engine] = rst_n && (scl_retry[engine] || scl_take[engine]);
+
+      // A result that comes back after the ring was aborted reports the
+      // abort, and so does a first store error or expiry, which would
+      // otherwise be retried
+      assign aborted = aborted_reg[run_slot]
+                    || (scl_first_event[engine] && ring_aborting[run_slot]);
+      assign status = aborted ? ST_ABORTED : scl_expired[engine] ? ST_ERR_WATCHDOG : status_in;
+      assign found = scl_res_found[engine] && (status_in == ST_OK) && !scl_expired[engine]
+                  && !aborted_reg[run_slot];
+      assign rnti_list = rnti_reg[run_slot];
+      assign rnti_idx = scl_res_rnti_idx[engine*2+:2];
+      assign rnti = rnti_list[rnti_idx*RNTI_W+:RNTI_W];
+      assign dci = found && (type_reg[run_slot] == JOB_DCI);
+
+      always @(*) begin
+        word = {RESULT_W{1'b0}};
+        word[Q_RING_LSB] = ring_reg[run_slot];
+        word[Q_ROB_LSB+:ROB_W] = rob_reg[run_slot];
+        word[Q_STATUS_LSB+:STATUS_W] = status;
+        word[Q_FOUND_LSB] = found;
+        word[Q_RNTI_IDX_LSB+:2] = dci ? rnti_idx : 2'd0;
+        word[Q_RNTI_LSB+:RNTI_W] = dci ? rnti : {RNTI_W{1'b0}};
+        word[Q_ENGINE_LSB+:2] = ENGINE_CODE;
+        word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[run_slot];
+        word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[run_slot];
+        word[Q_RETRIED_LSB] = retried_reg[run_slot];
+        word[Q_METRIC_LSB+:PM_W] = found ? scl_res_metric[engine*PM_W+:PM_W] : {PM_W{1'b0}};
+        word[Q_PAYLOAD_LSB+:PAYLOAD_W] = found ? scl_res_payload[engine*PAYLOAD_W+:PAYLOAD_W]
+                                               : {PAYLOAD_W{1'b0}};
+      end
+
+      assign scl_word[engine*RESULT_W+:RESULT_W] = word;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // BP engine
+  // ===========================================================================
+  // A BP store error is retried the same way and comes back to BP, and a BP
+  // miss moves the job to the SCL queue of its ring with its slot full.
   wire bp_first_error;
   wire bp_abort_seen;
   wire bp_retry;
   wire bp_result;
   wire bp_claim;
   wire bp_take;
+  wire scl_claim_any;
 
-  assign run_first_event = ((scl_res_status == ST_ERR_ECC) || run_expired)
-                        && !retried_reg[run_slot_reg];
-  assign run_abort_seen = aborted_reg[run_slot_reg] || ring_aborting[run_slot_reg];
-  assign run_retry = scl_res_valid && run_valid_reg && run_first_event && !run_abort_seen;
-  assign scl_claim = scl_res_valid && run_valid_reg;
-  assign run_result = scl_claim && !run_retry;
-  assign scl_take = run_result && out_open;
-  assign scl_res_ready = rst_n && (run_retry || scl_take);
-
+  assign scl_claim_any = scl_claim != {ENGINES{1'b0}};
   assign bp_first_error = (bp_res_status == ST_ERR_ECC) && !retried_reg[bp_run_slot_reg];
   assign bp_abort_seen = aborted_reg[bp_run_slot_reg] || ring_aborting[bp_run_slot_reg];
   assign bp_retry = bp_res_valid && bp_run_valid_reg && bp_first_error && !bp_abort_seen;
@@ -541,37 +743,8 @@ module tmg_bsched (
                 && !bp_abort_seen;
   assign bp_claim = bp_res_valid && bp_run_valid_reg;
   assign bp_result = bp_claim && !bp_retry && !bp_miss;
-  assign bp_take = bp_result && out_open && !scl_claim;
+  assign bp_take = bp_result && out_open && !scl_claim_any;
   assign bp_res_ready = rst_n && (bp_retry || bp_miss || bp_take);
-
-  tmg_bsched_engine #(
-      .WATCHDOG(1)
-  ) u_scl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .next_free      (scl_next_free),
-      .choice         (commit_choice),
-      .commit_fire    (commit_fire),
-      .commit_valid   (commit_valid_reg),
-      .commit_slot    (commit_slot_reg),
-      .committed_ended(ended_reg[commit_slot_reg]),
-      .committed_ready(committed_ready[0]),
-      .cc_want        (cc_want_scl),
-      .cc_grant       (cc_grant && !cc_grant_bp),
-      .cc_done        (cc_done && !cc_owner_bp_reg),
-      .job_valid      (offer_reg),
-      .job_ready      (scl_job_ready),
-      .discard_pulse  (scl_next_discard_pulse),
-      .run_valid      (run_valid_reg),
-      .run_slot       (run_slot_reg),
-      .res_valid      (scl_res_valid),
-      .run_done       (run_retry || scl_take),
-      .abort_seen     (run_abort_seen),
-      .abort_pulse    (scl_abort_pulse),
-      .wdog_limit     (wdog_scl),
-      .wdog_pulse     (scl_wdog_pulse),
-      .expired        (run_expired)
-  );
 
   tmg_bsched_engine #(
       .WATCHDOG(0)
@@ -579,15 +752,16 @@ module tmg_bsched (
       .clk            (clk),
       .rst_n          (rst_n),
       .next_free      (bp_next_free),
+      .commit_open    (bp_commit_open),
       .choice         (bp_commit_choice),
       .commit_fire    (bp_commit_fire),
       .commit_valid   (bp_commit_valid_reg),
       .commit_slot    (bp_commit_slot_reg),
       .committed_ended(ended_reg[bp_commit_slot_reg]),
-      .committed_ready(committed_ready[1]),
-      .cc_want        (cc_want_bp),
-      .cc_grant       (cc_grant && cc_grant_bp),
-      .cc_done        (cc_done && cc_owner_bp_reg),
+      .committed_ready(bp_committed_ready),
+      .cc_want        (bp_cc_want),
+      .cc_grant       (cc_grant && bp_cc_pick),
+      .cc_done        (cc_done && (cc_owner_reg == CC_TARGET_BP)),
       .job_valid      (bp_offer_reg),
       .job_ready      (bp_job_ready),
       .discard_pulse  (bp_next_discard_pulse),
@@ -602,32 +776,35 @@ module tmg_bsched (
       .expired        ()
   );
 
+  assign bp_job_valid = bp_offer_reg;
+  assign bp_job_slot = bp_commit_slot_reg;
+  assign bp_job_log2n = log2n_reg[bp_commit_slot_reg];
+  assign bp_job_k = k_reg[bp_commit_slot_reg];
+  assign bp_job_type = type_reg[bp_commit_slot_reg];
+  assign bp_job_rnti_cnt = rnti_cnt_reg[bp_commit_slot_reg];
+  assign bp_job_rnti = rnti_reg[bp_commit_slot_reg];
+  assign bp_job_term = term_reg[bp_commit_slot_reg];
+  assign bp_job_iter_cap = iter_cap_reg[bp_commit_slot_reg];
+  assign bp_job_scale = scale_reg[bp_commit_slot_reg];
+
   // ===========================================================================
   // Results
   // ===========================================================================
-  // The SCL result goes first, then the BP result. Other results leave from
-  // the lowest slot whose job has ended and whose table build, if any, has
-  // finished. A job in rate recovery, or whose start is still offered, holds
-  // its result until the done, so no LLR read of a reported job is left in
-  // flight. An offer is never withdrawn, so an aborted job still reads its
-  // buffer. BP_ITERS and BP_CLASS report the job's finished BP pass, if any.
-  // An engine result holds the output for its cycle also when it is retried
-  // or goes on to SCL, so the abort inputs never reach the output select.
+  // SCL0's result goes first, then SCL1's, then BP's. Other results leave
+  // from the lowest slot whose job has ended and whose table build, if any,
+  // has finished. A job in rate recovery, or whose start is still offered,
+  // holds its result until the done, so no LLR read of a reported job is
+  // left in flight. An offer is never withdrawn, so an aborted job still
+  // reads its buffer. BP_ITERS and BP_CLASS report the job's finished BP
+  // pass, if any.
   reg                        res_valid_reg;
   reg  [       RESULT_W-1:0] res_data_reg;
   reg  [          SLOTS-1:0] ended_ready;
   reg  [          SLOTS-1:0] ended_first;
   wire [         SLOT_W-1:0] ended_slot;
   wire                       ended_take;
-  wire                       scl_aborted;
-  wire [       STATUS_W-1:0] scl_status;
-  wire                       scl_found;
-  reg  [       RESULT_W-1:0] scl_word;
   reg  [       RESULT_W-1:0] bp_word;
   reg  [       RESULT_W-1:0] ended_word;
-  wire [RNTI_MAX*RNTI_W-1:0] scl_rnti_list;
-  wire [         RNTI_W-1:0] scl_rnti;
-  wire                       scl_dci;
   wire                       bp_aborted;
   wire [       STATUS_W-1:0] bp_status;
   wire                       bp_found;
@@ -637,8 +814,10 @@ module tmg_bsched (
 
   always @(*) begin
     ended_ready = busy_reg & ended_reg & ~sent_reg & ~fetch_reg;
-    if (commit_valid_reg) begin
-      ended_ready[commit_slot_reg] = 1'b0;
+    for (lane = 0; lane < ENGINES; lane = lane + 1) begin
+      if (scl_commit_valid[lane]) begin
+        ended_ready = ended_ready & ~scl_commit_hot[lane*SLOTS+:SLOTS];
+      end
     end
     if (bp_commit_valid_reg) begin
       ended_ready[bp_commit_slot_reg] = 1'b0;
@@ -657,19 +836,10 @@ module tmg_bsched (
 
   assign out_open = !res_valid_reg || res_ready;
   assign ended_slot = encode(ended_first);
-  assign ended_take = out_open && !scl_claim && !bp_claim && (ended_ready != {SLOTS{1'b0}});
+  assign ended_take = out_open && !scl_claim_any && !bp_claim && (ended_ready != {SLOTS{1'b0}});
 
-  // A result that comes back after the ring was aborted reports the abort,
-  // and so does a first store error or expiry, which would otherwise be
-  // retried, and a BP miss, which would otherwise go on to SCL
-  assign scl_aborted = aborted_reg[run_slot_reg] || (run_first_event && ring_aborting[run_slot_reg]);
-  assign scl_status = scl_aborted ? ST_ABORTED : run_expired ? ST_ERR_WATCHDOG : scl_res_status;
-  assign scl_found = scl_res_found && (scl_res_status == ST_OK) && !run_expired
-                  && !aborted_reg[run_slot_reg];
-  assign scl_rnti_list = rnti_reg[run_slot_reg];
-  assign scl_rnti = scl_rnti_list[scl_res_rnti_idx*RNTI_W+:RNTI_W];
-  assign scl_dci = scl_found && (type_reg[run_slot_reg] == JOB_DCI);
-
+  // A BP result after the abort reports it, and so does a first store error,
+  // which would otherwise be retried, and a miss, which would go on to SCL
   assign bp_aborted = aborted_reg[bp_run_slot_reg]
                    || ((bp_first_error || (bp_res_status == ST_NOT_FOUND))
                        && ring_aborting[bp_run_slot_reg]);
@@ -680,20 +850,6 @@ module tmg_bsched (
   assign bp_dci = bp_found && (type_reg[bp_run_slot_reg] == JOB_DCI);
 
   always @(*) begin
-    scl_word = {RESULT_W{1'b0}};
-    scl_word[Q_RING_LSB] = ring_reg[run_slot_reg];
-    scl_word[Q_ROB_LSB+:ROB_W] = rob_reg[run_slot_reg];
-    scl_word[Q_STATUS_LSB+:STATUS_W] = scl_status;
-    scl_word[Q_FOUND_LSB] = scl_found;
-    scl_word[Q_RNTI_IDX_LSB+:2] = scl_dci ? scl_res_rnti_idx : 2'd0;
-    scl_word[Q_RNTI_LSB+:RNTI_W] = scl_dci ? scl_rnti : {RNTI_W{1'b0}};
-    scl_word[Q_ENGINE_LSB+:2] = ENG_SCL;
-    scl_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[run_slot_reg];
-    scl_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[run_slot_reg];
-    scl_word[Q_RETRIED_LSB] = retried_reg[run_slot_reg];
-    scl_word[Q_METRIC_LSB+:PM_W] = scl_found ? scl_res_metric : {PM_W{1'b0}};
-    scl_word[Q_PAYLOAD_LSB+:PAYLOAD_W] = scl_found ? scl_res_payload : {PAYLOAD_W{1'b0}};
-
     bp_word = {RESULT_W{1'b0}};
     bp_word[Q_RING_LSB] = ring_reg[bp_run_slot_reg];
     bp_word[Q_ROB_LSB+:ROB_W] = rob_reg[bp_run_slot_reg];
@@ -721,13 +877,15 @@ module tmg_bsched (
     if (!rst_n) begin
       res_valid_reg <= 1'b0;
     end else if (out_open) begin
-      res_valid_reg <= scl_take || bp_take || ended_take;
+      res_valid_reg <= (scl_take != {ENGINES{1'b0}}) || bp_take || ended_take;
     end
   end
 
   always @(posedge clk) begin
-    if (out_open && scl_claim) begin
-      res_data_reg <= scl_word;
+    if (out_open && scl_claim[0]) begin
+      res_data_reg <= scl_word[0+:RESULT_W];
+    end else if (out_open && scl_claim[1]) begin
+      res_data_reg <= scl_word[RESULT_W+:RESULT_W];
     end else if (out_open && bp_claim) begin
       res_data_reg <= bp_word;
     end else if (out_open) begin
@@ -749,6 +907,8 @@ module tmg_bsched (
   wire             rr_error;
   reg  [SLOTS-1:0] release_mask;
   reg  [SLOTS-1:0] in_engine;
+  reg  [SLOTS-1:0] scl_retry_hot;
+  reg  [SLOTS-1:0] scl_take_hot;
 
   assign rr_fire  = rr_done_valid;
   assign rr_error = rr_done_err[1];
@@ -796,11 +956,21 @@ module tmg_bsched (
       release_mask[dispatch_slot_reg] = 1'b0;
     end
     in_engine = {SLOTS{1'b0}};
-    if (run_valid_reg) begin
-      in_engine = in_engine | run_hot;
-    end
-    if (offer_reg) begin
-      in_engine = in_engine | commit_hot;
+    scl_retry_hot = {SLOTS{1'b0}};
+    scl_take_hot = {SLOTS{1'b0}};
+    for (lane = 0; lane < ENGINES; lane = lane + 1) begin
+      if (scl_run_valid[lane]) begin
+        in_engine = in_engine | scl_run_hot[lane*SLOTS+:SLOTS];
+      end
+      if (scl_offer[lane]) begin
+        in_engine = in_engine | scl_commit_hot[lane*SLOTS+:SLOTS];
+      end
+      if (scl_retry[lane]) begin
+        scl_retry_hot = scl_retry_hot | scl_run_hot[lane*SLOTS+:SLOTS];
+      end
+      if (scl_take[lane]) begin
+        scl_take_hot = scl_take_hot | scl_run_hot[lane*SLOTS+:SLOTS];
+      end
     end
     if (bp_run_valid_reg) begin
       in_engine = in_engine | bp_run_hot;
@@ -876,14 +1046,14 @@ module tmg_bsched (
           queued_reg[slot] <= 1'b0;
         end
 
-        // SCL result: one retry through rate recovery after a store error or
-        // an expiry
-        if (run_retry && run_hot[slot]) begin
+        // SCL results: one retry through rate recovery after a store error
+        // or an expiry
+        if (scl_retry_hot[slot]) begin
           retried_reg[slot]  <= 1'b1;
           filled_reg[slot]   <= 1'b0;
           dispatch_reg[slot] <= 1'b1;
         end
-        if (scl_take && run_hot[slot]) begin
+        if (scl_take_hot[slot]) begin
           ended_reg[slot] <= 1'b1;
           sent_reg[slot]  <= 1'b1;
         end

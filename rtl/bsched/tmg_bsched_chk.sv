@@ -30,15 +30,17 @@ module tmg_bsched_chk (
     input wire         cc_req_ready,
     input wire [ 34:0] cc_req_payload,
     input wire         cc_done_pulse,
-    input wire         scl_job_valid,
-    input wire         scl_job_ready,
-    input wire [  2:0] scl_job_slot,
-    input wire [ 87:0] scl_job_payload,
-    input wire         scl_res_valid,
-    input wire         scl_res_ready,
-    input wire [164:0] scl_res_payload,
-    input wire         scl_abort_pulse,
-    input wire         scl_wdog_pulse,
+    input wire [  1:0] scl_enable,
+    input wire [  1:0] scl_next_free,
+    input wire [  1:0] scl_job_valid,
+    input wire [  1:0] scl_job_ready,
+    input wire [  5:0] scl_job_slot,
+    input wire [175:0] scl_job_payload,
+    input wire [  1:0] scl_res_valid,
+    input wire [  1:0] scl_res_ready,
+    input wire [329:0] scl_res_payload,
+    input wire [  1:0] scl_abort_pulse,
+    input wire [  1:0] scl_wdog_pulse,
     input wire [ 19:0] wdog_scl,
     input wire         bp_job_valid,
     input wire         bp_job_ready,
@@ -50,24 +52,22 @@ module tmg_bsched_chk (
     input wire [155:0] bp_res_payload,
     input wire         bp_abort_pulse,
     input wire         bp_next_discard_pulse,
-    input wire         scl_next_discard_pulse,
+    input wire [  1:0] scl_next_discard_pulse,
     input wire [  7:0] alloc_one_hot,
     input wire [  7:0] release_mask,
     input wire         commit_fire,
     input wire [  7:0] commit_choice,
-    input wire [  2:0] commit_slot,
+    input wire [  1:0] scl_commit_pulse,
+    input wire [  1:0] scl_commit_kind,
     input wire [  7:0] hp_mask,
     input wire [  7:0] np_head,
     input wire [  7:0] hp_ready,
     input wire         bp_commit_fire,
     input wire [  7:0] bp_commit_choice,
-    input wire [  2:0] bp_commit_slot,
     input wire [  7:0] bp_np_head,
     input wire [  7:0] bp_hp_ready,
     input wire         bp_miss,
-    input wire [  2:0] bp_run_slot,
-    input wire         scl_commit_valid,
-    input wire         bp_commit_valid
+    input wire [  2:0] bp_run_slot
 );
 
   `include "tmg_defs.vh"
@@ -76,63 +76,92 @@ module tmg_bsched_chk (
   `TMG_CHK_ARMED(clk, rst_n)
   default disable iff (!chk_armed);
 
-  localparam integer PASS_LIMIT = 8;
-  localparam integer STARTS_MAX = 2;
-  localparam integer AGE_W = 21;
+  localparam int PASS_LIMIT = 8;
+  localparam int STARTS_MAX = 2;
+  localparam int AGE_W = 21;
+  localparam int STAMP_W = 32;
+  localparam int LANES = 2;
+  localparam int JOB_PAYLOAD_W = 88;
+  localparam int RES_PAYLOAD_W = 165;
+
+  // Engine indices of the table shadow: SCL0, SCL1, BP
+  localparam int TABLE_BP = 2;
+  localparam int TABLES = 3;
+
+  // Commit kinds
+  localparam logic [1:0] KIND_ONLY = 2'd0;
+  localparam logic [1:0] KIND_IDLE = 2'd1;
+  localparam logic [1:0] KIND_EARLIER = 2'd2;
+  localparam logic [1:0] KIND_TIE = 2'd3;
 
   // ===========================================================================
   // Shadow state
   // ===========================================================================
-  logic             job_fire;
-  logic             res_fire;
-  logic             rr_start_fire;
-  logic             rr_done_fire;
-  logic             cc_fire;
-  logic             scl_job_fire;
-  logic             scl_res_fire;
-  logic             bp_job_fire;
-  logic             bp_res_fire;
-  logic [      7:0] owned;
-  logic [      7:0] fetching;
-  logic [      7:0] filled;
-  logic [      1:0] starts         [0:7];
-  logic [     15:0] outstanding    [0:1];
-  logic             cc_open;
-  logic [      1:0] cc_target;
-  logic [      2:0] cc_slot;
-  logic             scl_tables;
-  logic [      2:0] scl_table_slot;
-  logic             bp_tables;
-  logic [      2:0] bp_table_slot;
-  logic             scl_busy;
-  logic [      2:0] scl_slot;
-  logic             scl_expired;
-  logic             bp_busy;
-  logic [      2:0] bp_slot;
-  logic [      3:0] passes         [0:7];
-  logic             job_ring;
-  logic [      3:0] job_rob;
-  logic             res_ring;
-  logic [      3:0] res_rob;
-  logic [      1:0] res_engine;
-  logic [      2:0] res_class;
-  logic [      7:0] res_status;
-  logic             commit_hp;
-  logic             bp_commit_hp;
-  logic [      2:0] head_slot;
-  logic [      2:0] bp_head_slot;
-  logic [      3:0] passes_now;
-  logic [      3:0] bp_passes_now;
-  logic             slot_ring      [0:7];
-  logic [      3:0] slot_rob       [0:7];
-  logic [      7:0] res_match;
-  logic [      7:0] offered;
-  logic [     15:0] held           [0:1];
-  logic             held_lost;
-  logic             released_early;
-  logic [AGE_W-1:0] scl_age;
-  logic             scl_offered;
-  logic             scl_abort_sent;
+  logic               job_fire;
+  logic               res_fire;
+  logic               rr_start_fire;
+  logic               rr_done_fire;
+  logic               cc_fire;
+  logic [  LANES-1:0] scl_job_fire;
+  logic [  LANES-1:0] scl_res_fire;
+  logic               bp_job_fire;
+  logic               bp_res_fire;
+  logic [        7:0] owned;
+  logic [        7:0] fetching;
+  logic [        7:0] filled;
+  logic [        1:0] starts           [       0:7];
+  logic [       15:0] outstanding      [       0:1];
+  logic               cc_open;
+  logic [        1:0] cc_target;
+  logic [        1:0] cc_table;
+  logic [        2:0] cc_slot;
+  logic [ TABLES-1:0] committed;
+  logic [        2:0] committed_slot   [0:TABLES-1];
+  logic [ TABLES-1:0] requested;
+  logic [ TABLES-1:0] tables;
+  logic [        2:0] table_slot       [0:TABLES-1];
+  logic [ TABLES-1:0] wanting;
+  logic [ TABLES-1:0] wanting_last;
+  logic [        2:0] wanting_slot_last[0:TABLES-1];
+  logic               cc_valid_last;
+  logic [  LANES-1:0] scl_busy;
+  logic [        2:0] scl_slot         [ 0:LANES-1];
+  logic [  LANES-1:0] scl_expired;
+  logic [  LANES-1:0] scl_guard;
+  logic [  AGE_W-1:0] scl_age          [ 0:LANES-1];
+  logic [  LANES-1:0] scl_offered;
+  logic [  LANES-1:0] scl_abort_sent;
+  logic               bp_busy;
+  logic [        2:0] bp_slot;
+  logic [        3:0] passes           [       0:7];
+  logic [STAMP_W-1:0] stamp;
+  logic [STAMP_W-1:0] slot_stamp       [       0:7];
+  logic               job_ring;
+  logic [        3:0] job_rob;
+  logic               res_ring;
+  logic [        3:0] res_rob;
+  logic [        1:0] res_engine;
+  logic [        2:0] res_class;
+  logic [        7:0] res_status;
+  logic               commit_hp;
+  logic               bp_commit_hp;
+  logic [        2:0] head_slot;
+  logic [        2:0] bp_head_slot;
+  logic [        3:0] passes_now;
+  logic [        3:0] bp_passes_now;
+  logic               slot_ring        [       0:7];
+  logic [        3:0] slot_rob         [       0:7];
+  logic [        7:0] res_match;
+  logic [        7:0] offered;
+  logic [       15:0] held             [       0:1];
+  logic               held_lost;
+  logic               released_early;
+  logic [  LANES-1:0] enable_used;
+  logic [  LANES-1:0] scl_open;
+  logic [  LANES-1:0] scl_able;
+  logic [  LANES-1:0] pick_expected;
+  logic [        1:0] kind_expected;
+  logic               cc_oldest;
 
   function automatic logic [2:0] index_of(input logic [7:0] one_hot);
     index_of = 3'd0;
@@ -141,13 +170,21 @@ module tmg_bsched_chk (
     end
   endfunction
 
+  function automatic int table_of(input logic [1:0] target);
+    case (target)
+      CC_TARGET_SCL1: table_of = 1;
+      CC_TARGET_BP:   table_of = TABLE_BP;
+      default:        table_of = 0;
+    endcase
+  endfunction
+
   assign job_fire = job_valid && job_ready;
   assign res_fire = res_valid && res_ready;
   assign rr_start_fire = rr_start_valid && rr_start_ready;
   assign rr_done_fire = rr_done_valid && rr_done_ready;
   assign cc_fire = cc_req_valid && cc_req_ready;
-  assign scl_job_fire = scl_job_valid && scl_job_ready;
-  assign scl_res_fire = scl_res_valid && scl_res_ready;
+  assign scl_job_fire = scl_job_valid & scl_job_ready;
+  assign scl_res_fire = scl_res_valid & scl_res_ready;
   assign bp_job_fire = bp_job_valid && bp_job_ready;
   assign bp_res_fire = bp_res_valid && bp_res_ready;
   assign job_ring = job_data[J_RING_LSB];
@@ -164,13 +201,16 @@ module tmg_bsched_chk (
   assign passes_now = passes[head_slot];
   assign bp_passes_now = passes[bp_head_slot];
   assign offered = rr_start_valid ? (8'd1 << rr_start_slot) : 8'd0;
+  assign cc_target = cc_req_payload[34:33];
+  assign wanting = committed & ~requested;
 
   // Slot of each job, read while the slot is owned
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < 8; slot++) begin
       if (job_fire && alloc_one_hot[slot]) begin
-        slot_ring[slot] <= job_ring;
-        slot_rob[slot]  <= job_rob;
+        slot_ring[slot]  <= job_ring;
+        slot_rob[slot]   <= job_rob;
+        slot_stamp[slot] <= stamp;
       end
     end
   end
@@ -198,24 +238,74 @@ module tmg_bsched_chk (
     end
   end
 
-  // SCL run age, counted from the cycle after the engine takes the job
+  // SCL engine choice as the rule states it. A running job's age counts from
+  // the cycle after its start, so the larger age started earlier.
+  always_comb begin
+    enable_used = (scl_enable == 2'b00) ? 2'b01 : scl_enable;
+    for (int lane = 0; lane < LANES; lane++) begin
+      scl_open[lane] = scl_next_free[lane] && !committed[lane] && !scl_guard[lane];
+    end
+    scl_able = enable_used & scl_open;
+    pick_expected = 2'b00;
+    kind_expected = KIND_ONLY;
+    if (scl_able == 2'b01) begin
+      pick_expected = 2'b01;
+    end else if (scl_able == 2'b10) begin
+      pick_expected = 2'b10;
+    end else if (scl_able == 2'b11) begin
+      if (scl_busy[0] != scl_busy[1]) begin
+        pick_expected = scl_busy[0] ? 2'b10 : 2'b01;
+        kind_expected = KIND_IDLE;
+      end else if (!scl_busy[0] || (scl_age[0] == scl_age[1])) begin
+        pick_expected = 2'b01;
+        kind_expected = KIND_TIE;
+      end else begin
+        pick_expected = (scl_age[1] > scl_age[0]) ? 2'b10 : 2'b01;
+        kind_expected = KIND_EARLIER;
+      end
+    end
+  end
+
+  // The table request that rises goes to the oldest job among the engines
+  // that waited for tables in the cycle before
+  always_comb begin
+    cc_oldest = wanting_last[table_of(cc_target)];
+    for (int other = 0; other < TABLES; other++) begin
+      if ((other != table_of(
+              cc_target
+          )) && wanting_last[other] &&
+              (slot_stamp[wanting_slot_last[other]] < slot_stamp[wanting_slot_last[table_of(
+              cc_target
+          )]]))
+        cc_oldest = 1'b0;
+    end
+  end
+
+  // SCL run ages, counted from the cycle after the engine takes the job
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scl_age        <= '0;
-      scl_offered    <= 1'b0;
-      scl_abort_sent <= 1'b0;
-    end else if (scl_job_fire) begin
-      scl_age        <= '0;
-      scl_offered    <= 1'b0;
-      scl_abort_sent <= 1'b0;
-    end else if (scl_busy && !scl_res_fire) begin
-      if (scl_age != '1) scl_age <= scl_age + 1'b1;
-      if (scl_res_valid) scl_offered <= 1'b1;
-      if (scl_abort_pulse) scl_abort_sent <= 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n) begin
+        scl_age[lane]        <= '0;
+        scl_offered[lane]    <= 1'b0;
+        scl_abort_sent[lane] <= 1'b0;
+      end else if (scl_job_fire[lane]) begin
+        scl_age[lane]        <= '0;
+        scl_offered[lane]    <= 1'b0;
+        scl_abort_sent[lane] <= 1'b0;
+      end else if (scl_busy[lane] && !scl_res_fire[lane]) begin
+        if (scl_age[lane] != '1) scl_age[lane] <= scl_age[lane] + 1'b1;
+        if (scl_res_valid[lane]) scl_offered[lane] <= 1'b1;
+        if (scl_abort_pulse[lane]) scl_abort_sent[lane] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    wanting_last  <= wanting;
+    cc_valid_last <= cc_req_valid;
+    for (int engine = 0; engine < TABLES; engine++) begin
+      wanting_slot_last[engine] <= committed_slot[engine];
+    end
     if (!rst_n) begin
       owned          <= '0;
       fetching       <= '0;
@@ -223,17 +313,23 @@ module tmg_bsched_chk (
       outstanding[0] <= '0;
       outstanding[1] <= '0;
       cc_open        <= 1'b0;
-      scl_tables     <= 1'b0;
-      bp_tables      <= 1'b0;
-      scl_busy       <= 1'b0;
-      scl_expired    <= 1'b0;
+      committed      <= '0;
+      requested      <= '0;
+      tables         <= '0;
+      scl_busy       <= '0;
+      scl_expired    <= '0;
+      scl_guard      <= '0;
       bp_busy        <= 1'b0;
+      stamp          <= '0;
+      wanting_last   <= '0;
+      cc_valid_last  <= 1'b0;
       for (int slot = 0; slot < 8; slot++) begin
         passes[slot] <= '0;
         starts[slot] <= '0;
       end
     end else begin
       owned <= (owned | (job_fire ? alloc_one_hot : 8'd0)) & ~release_mask;
+      if (job_fire) stamp <= stamp + 1'b1;
       if (rr_start_fire) begin
         fetching[rr_start_slot] <= 1'b1;
         filled[rr_start_slot]   <= 1'b0;
@@ -249,45 +345,60 @@ module tmg_bsched_chk (
         outstanding[res_ring][res_rob] <= 1'b0;
       end
 
+      // Commits to the next-job buffers
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (scl_commit_pulse[lane]) begin
+          committed[lane]      <= 1'b1;
+          requested[lane]      <= 1'b0;
+          committed_slot[lane] <= index_of(commit_choice);
+        end
+      end
+      if (bp_commit_fire) begin
+        committed[TABLE_BP]      <= 1'b1;
+        requested[TABLE_BP]      <= 1'b0;
+        committed_slot[TABLE_BP] <= index_of(bp_commit_choice);
+      end
+      if (cc_req_valid) begin
+        requested[table_of(cc_target)] <= 1'b1;
+      end
+
       // Tables
       if (cc_fire) begin
-        cc_open   <= 1'b1;
-        cc_target <= cc_req_payload[34:33];
-        cc_slot   <= (cc_req_payload[34:33] == CC_TARGET_BP) ? bp_commit_slot : commit_slot;
-        if (cc_req_payload[34:33] == CC_TARGET_BP) begin
-          bp_tables <= 1'b0;
-        end else begin
-          scl_tables <= 1'b0;
-        end
+        cc_open                     <= 1'b1;
+        cc_table                    <= 2'(table_of(cc_target));
+        cc_slot                     <= committed_slot[table_of(cc_target)];
+        tables[table_of(cc_target)] <= 1'b0;
       end
       if (cc_done_pulse) begin
-        cc_open <= 1'b0;
-        if (cc_target == CC_TARGET_BP) begin
-          bp_tables     <= 1'b1;
-          bp_table_slot <= cc_slot;
-        end else begin
-          scl_tables     <= 1'b1;
-          scl_table_slot <= cc_slot;
+        cc_open              <= 1'b0;
+        tables[cc_table]     <= 1'b1;
+        table_slot[cc_table] <= cc_slot;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        scl_guard[lane] <= scl_job_fire[lane] || scl_next_discard_pulse[lane];
+        if (scl_job_fire[lane] || scl_next_discard_pulse[lane]) begin
+          tables[lane]    <= 1'b0;
+          committed[lane] <= 1'b0;
         end
       end
-      if (scl_job_fire || scl_next_discard_pulse) begin
-        scl_tables <= 1'b0;
-      end
       if (bp_job_fire || bp_next_discard_pulse) begin
-        bp_tables <= 1'b0;
+        tables[TABLE_BP]    <= 1'b0;
+        committed[TABLE_BP] <= 1'b0;
       end
 
       // Engines
-      if (scl_job_fire) begin
-        scl_busy    <= 1'b1;
-        scl_slot    <= scl_job_slot;
-        scl_expired <= 1'b0;
-      end
-      if (scl_wdog_pulse) begin
-        scl_expired <= 1'b1;
-      end
-      if (scl_res_fire) begin
-        scl_busy <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (scl_job_fire[lane]) begin
+          scl_busy[lane]    <= 1'b1;
+          scl_slot[lane]    <= scl_job_slot[3*lane+:3];
+          scl_expired[lane] <= 1'b0;
+        end
+        if (scl_wdog_pulse[lane]) begin
+          scl_expired[lane] <= 1'b1;
+        end
+        if (scl_res_fire[lane]) begin
+          scl_busy[lane] <= 1'b0;
+        end
       end
       if (bp_job_fire) begin
         bp_busy <= 1'b1;
@@ -320,7 +431,7 @@ module tmg_bsched_chk (
   // ===========================================================================
   a_no_transfer_in_reset :
   assert property (@(posedge clk) disable iff (!chk_reset_seen)
-      !rst_n |-> !job_ready && !rr_done_ready && !scl_res_ready && !bp_res_ready);
+      !rst_n |-> !job_ready && !rr_done_ready && (scl_res_ready == 2'b00) && !bp_res_ready);
 
   // ===========================================================================
   // Handshakes
@@ -345,16 +456,6 @@ module tmg_bsched_chk (
   a_cc_req_held :
   assert property (@(posedge clk) cc_req_valid && !cc_req_ready |=> cc_req_valid && $stable(
       cc_req_payload
-  ));
-
-  a_scl_job_held :
-  assert property (@(posedge clk) scl_job_valid && !scl_job_ready |=> scl_job_valid && $stable(
-      {scl_job_slot, scl_job_payload}
-  ));
-
-  a_scl_res_held :
-  assert property (@(posedge clk) scl_res_valid && !scl_res_ready |=> scl_res_valid && $stable(
-      scl_res_payload
   ));
 
   a_bp_job_held :
@@ -420,7 +521,7 @@ module tmg_bsched_chk (
 
   a_result_fields :
   assert property (@(posedge clk)
-      res_valid |-> (res_class <= BPC_WATCHDOG) && (res_engine != 2'd3)
+      res_valid |-> (res_class <= BPC_WATCHDOG)
       && (!res_data[Q_FOUND_LSB] || (res_status == ST_OK))
       && !res_data[Q_FOLLOWER_LSB]);
 
@@ -432,8 +533,8 @@ module tmg_bsched_chk (
 
   a_result_watchdog_scl :
   assert property (@(posedge clk)
-      res_valid && (res_status == ST_ERR_WATCHDOG) |-> (res_engine == ENG_SCL)
-      && res_data[Q_RETRIED_LSB]);
+      res_valid && (res_status == ST_ERR_WATCHDOG)
+      |-> ((res_engine == ENG_SCL) || (res_engine == ENG_SCL1)) && res_data[Q_RETRIED_LSB]);
 
   a_result_ecc_retried :
   assert property (@(posedge clk) res_valid && (res_status == ST_ERR_ECC) |-> res_data[Q_RETRIED_LSB]);
@@ -449,79 +550,157 @@ module tmg_bsched_chk (
 
   a_cc_target :
   assert property (@(posedge clk)
-      cc_req_valid |-> (cc_req_payload[34:33] == CC_TARGET_SCL)
-      || (cc_req_payload[34:33] == CC_TARGET_BP));
+      cc_req_valid |-> (cc_target == CC_TARGET_SCL) || (cc_target == CC_TARGET_SCL1)
+      || (cc_target == CC_TARGET_BP));
 
-  // An engine is only started on the tables built for that very job
-  a_scl_job_tables :
-  assert property (@(posedge clk)
-      scl_job_fire |-> scl_tables && (scl_job_slot == scl_table_slot) && filled[scl_job_slot]
-      && owned[scl_job_slot] && !scl_busy);
+  // Tables are built only for a committed job, oldest job first, and the port
+  // never idles while a committed job waits for them
+  a_cc_committed :
+  assert property (@(posedge clk) cc_req_valid |-> committed[table_of(cc_target)]);
+
+  a_cc_oldest_first :
+  assert property (@(posedge clk) cc_req_valid && !cc_valid_last |-> cc_oldest);
+
+  a_cc_no_idle :
+  assert property (@(posedge clk) !cc_req_valid && !cc_open && (wanting != '0) |=> cc_req_valid);
 
   a_bp_job_tables :
   assert property (@(posedge clk)
-      bp_job_fire |-> bp_tables && (bp_job_slot == bp_table_slot) && filled[bp_job_slot]
-      && owned[bp_job_slot] && !bp_busy);
-
-  a_scl_discard_full :
-  assert property (@(posedge clk) scl_next_discard_pulse |-> scl_tables && !scl_job_valid);
+      bp_job_fire |-> tables[TABLE_BP] && (bp_job_slot == table_slot[TABLE_BP])
+      && filled[bp_job_slot] && owned[bp_job_slot] && !bp_busy);
 
   a_bp_discard_full :
-  assert property (@(posedge clk) bp_next_discard_pulse |-> bp_tables && !bp_job_valid);
-
-  // One result per accepted job, and none without one
-  a_scl_res_expected :
-  assert property (@(posedge clk) scl_res_valid |-> scl_busy);
+  assert property (@(posedge clk) bp_next_discard_pulse |-> tables[TABLE_BP] && !bp_job_valid);
 
   a_bp_res_expected :
   assert property (@(posedge clk) bp_res_valid |-> bp_busy);
 
-  a_scl_abort_running :
-  assert property (@(posedge clk) scl_abort_pulse |-> scl_busy);
-
   a_bp_abort_running :
   assert property (@(posedge clk) bp_abort_pulse |-> bp_busy);
 
-  // No slot in two engines, offered or running
-  a_slot_one_engine :
-  assert property (@(posedge clk) !(scl_busy && bp_busy && (scl_slot == bp_slot)));
-
-  a_bp_start_not_in_scl :
-  assert property (@(posedge clk) bp_job_fire |-> !(scl_busy && (scl_slot == bp_job_slot)));
-
-  a_scl_start_not_in_bp :
-  assert property (@(posedge clk) scl_job_fire |-> !(bp_busy && (bp_slot == scl_job_slot)));
+  // No slot in two engines, offered or running, and no slot committed twice
+  a_scl_apart :
+  assert property (@(posedge clk) !(scl_busy[0] && scl_busy[1] && (scl_slot[0] == scl_slot[1])));
 
   a_commits_apart :
   assert property (@(posedge clk)
-      !(scl_commit_valid && bp_commit_valid && (commit_slot == bp_commit_slot)));
+      !(committed[0] && committed[1] && (committed_slot[0] == committed_slot[1]))
+      && !(committed[0] && committed[TABLE_BP] && (committed_slot[0] == committed_slot[TABLE_BP]))
+      && !(committed[1] && committed[TABLE_BP] && (committed_slot[1] == committed_slot[TABLE_BP])));
 
-  // SCL watchdog: a job taken in cycle a without a result offered by
-  // a + WDOG_SCL + 1 gets the abort in cycle a + WDOG_SCL + 2, never earlier
-  a_scl_wdog_due :
+  a_bp_start_not_in_scl :
   assert property (@(posedge clk)
-      scl_busy && (scl_age == AGE_W'(wdog_scl) + 1'b1) && !scl_offered && !scl_abort_sent
-      |-> scl_abort_pulse);
+      bp_job_fire |-> !(scl_busy[0] && (scl_slot[0] == bp_job_slot))
+      && !(scl_busy[1] && (scl_slot[1] == bp_job_slot)));
 
-  a_scl_wdog_late :
-  assert property (@(posedge clk)
-      scl_wdog_pulse |-> (scl_age == AGE_W'(wdog_scl) + 1'b1) && !scl_offered);
-
-  // An offered engine result waits only for the output, SCL first
-  a_scl_res_taken :
-  assert property (@(posedge clk) scl_res_valid && (!res_valid || res_ready) |-> scl_res_ready);
-
+  // An offered BP result waits only for the output and for SCL results
   a_bp_res_taken :
   assert property (@(posedge clk)
-      bp_res_valid && !scl_res_valid && (!res_valid || res_ready) |-> bp_res_ready);
+      bp_res_valid && (scl_res_valid == 2'b00) && (!res_valid || res_ready) |-> bp_res_ready);
 
-  // One watchdog expiry per SCL job, always with the abort pulse
-  a_wdog_once :
-  assert property (@(posedge clk) scl_wdog_pulse |-> scl_busy && !scl_expired && scl_abort_pulse);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [JOB_PAYLOAD_W-1:0] job_payload;
+    logic [RES_PAYLOAD_W-1:0] result_payload;
+    logic [              2:0] job_slot;
+
+    assign job_payload = scl_job_payload[JOB_PAYLOAD_W*lane+:JOB_PAYLOAD_W];
+    assign result_payload = scl_res_payload[RES_PAYLOAD_W*lane+:RES_PAYLOAD_W];
+    assign job_slot = scl_job_slot[3*lane+:3];
+
+    a_scl_job_held :
+    assert property (@(posedge clk)
+        scl_job_valid[lane] && !scl_job_ready[lane]
+        |=> scl_job_valid[lane] && $stable(
+        {job_slot, job_payload}
+    ));
+
+    a_scl_res_held :
+    assert property (@(posedge clk)
+        scl_res_valid[lane] && !scl_res_ready[lane]
+        |=> scl_res_valid[lane] && $stable(
+        result_payload
+    ));
+
+    // An engine starts only the job committed to it, on the tables built for
+    // that very job
+    a_scl_job_tables :
+    assert property (@(posedge clk)
+        scl_job_fire[lane] |-> tables[lane] && (job_slot == table_slot[lane])
+        && committed[lane] && (job_slot == committed_slot[lane])
+        && filled[job_slot] && owned[job_slot] && !scl_busy[lane]);
+
+    a_scl_discard_full :
+    assert property (@(posedge clk)
+        scl_next_discard_pulse[lane] |-> tables[lane] && !scl_job_valid[lane]);
+
+    a_scl_res_expected :
+    assert property (@(posedge clk) scl_res_valid[lane] |-> scl_busy[lane]);
+
+    a_scl_abort_running :
+    assert property (@(posedge clk) scl_abort_pulse[lane] |-> scl_busy[lane]);
+
+    a_scl_start_not_in_bp :
+    assert property (@(posedge clk) scl_job_fire[lane] |-> !(bp_busy && (bp_slot == job_slot)));
+
+    a_scl_start_not_in_other :
+    assert property (@(posedge clk)
+        scl_job_fire[lane] |-> !(scl_busy[1-lane] && (scl_slot[1-lane] == job_slot)));
+
+    // A commit goes only to an enabled engine whose next set is free
+    a_commit_enabled_free :
+    assert property (@(posedge clk)
+        scl_commit_pulse[lane] |-> enable_used[lane] && scl_next_free[lane] && !committed[lane]
+        && !scl_guard[lane]);
+
+    // SCL watchdog: a job taken in cycle a without a result offered by
+    // a + WDOG_SCL + 1 gets the abort in cycle a + WDOG_SCL + 2, never earlier
+    a_scl_wdog_due :
+    assert property (@(posedge clk)
+        scl_busy[lane] && (scl_age[lane] == AGE_W'(wdog_scl) + 1'b1) && !scl_offered[lane]
+        && !scl_abort_sent[lane] |-> scl_abort_pulse[lane]);
+
+    a_scl_wdog_late :
+    assert property (@(posedge clk)
+        scl_wdog_pulse[lane] |-> (scl_age[lane] == AGE_W'(wdog_scl) + 1'b1) && !scl_offered[lane]);
+
+    // One watchdog expiry per SCL job, always with the abort pulse
+    a_wdog_once :
+    assert property (@(posedge clk)
+        scl_wdog_pulse[lane] |-> scl_busy[lane] && !scl_expired[lane] && scl_abort_pulse[lane]);
+  end
+
+  // An offered SCL result waits only for the output, SCL0 first
+  a_scl0_res_taken :
+  assert property (@(posedge clk) scl_res_valid[0] && (!res_valid || res_ready) |-> scl_res_ready[0]);
+
+  a_scl1_res_taken :
+  assert property (@(posedge clk)
+      scl_res_valid[1] && !scl_res_valid[0] && (!res_valid || res_ready) |-> scl_res_ready[1]);
+
+  // ===========================================================================
+  // SCL engine choice
+  // ===========================================================================
+  // The register never holds two zeros. The scheduler takes 2'b00 as SCL0
+  // alone, so the commit properties below hold either way.
+  a_enable_not_zero :
+  assert property (@(posedge clk) scl_enable != 2'b00);
+
+  a_commit_one_engine :
+  assert property (@(posedge clk) $onehot0(
+      scl_commit_pulse
+  ) && (commit_fire == (scl_commit_pulse != 2'b00)));
+
+  a_commit_rule :
+  assert property (@(posedge clk)
+      commit_fire |-> (scl_commit_pulse == pick_expected) && (scl_commit_kind == kind_expected));
+
+  a_commit_when_able :
+  assert property (@(posedge clk) (commit_choice != 8'd0) && (scl_able != 2'b00) |-> commit_fire);
 
   // ===========================================================================
   // Priority
   // ===========================================================================
+  // SCL commits of both engines count together
   a_normal_passed_at_most_8 :
   assert property (@(posedge clk)
       commit_fire && commit_hp && (np_head != 8'd0) |-> passes_now < 4'(PASS_LIMIT));

@@ -9,6 +9,7 @@ module tmg_bsched_engine #(
     clk,
     rst_n,
     next_free,
+    commit_open,
     choice,
     commit_fire,
     commit_valid,
@@ -41,8 +42,9 @@ module tmg_bsched_engine #(
 
   // Commit
   input wire next_free;
+  output wire commit_open;
   input wire [SLOTS-1:0] choice;
-  output wire commit_fire;
+  input wire commit_fire;
   output reg commit_valid;
   output reg [SLOT_W-1:0] commit_slot;
   input wire committed_ended;
@@ -74,7 +76,8 @@ module tmg_bsched_engine #(
   // request until the engine takes the job or the job is cancelled. A
   // cancelled job keeps the set until its build is done, so no later job can
   // be offered with a stale table. next_free is ignored in the cycle after a
-  // job is taken, while the engine swaps its sets.
+  // job is taken, while the engine swaps its sets. The parent decides which
+  // open engine takes the job at the head of the queues.
   reg  cc_sent_reg;
   reg  built_reg;
   reg  swap_guard_reg;
@@ -95,7 +98,7 @@ module tmg_bsched_engine #(
     end
   endfunction
 
-  assign commit_fire = !commit_valid && !swap_guard_reg && next_free && (choice != {SLOTS{1'b0}});
+  assign commit_open = !commit_valid && !swap_guard_reg && next_free;
   assign job_fire = job_valid && job_ready;
   assign cancel = commit_valid && !job_valid && committed_ended && built_reg;
   assign discard_pulse = cancel;

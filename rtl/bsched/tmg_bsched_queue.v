@@ -11,6 +11,7 @@ module tmg_bsched_queue (
     dispatch_ready,
     dispatch_oldest,
     enter_one_hot,
+    age_order,
     hp_ready,
     np_ready,
     commit_choice,
@@ -35,8 +36,9 @@ module tmg_bsched_queue (
   input wire [SLOTS-1:0] dispatch_ready;
   output reg [SLOTS-1:0] dispatch_oldest;
   input wire [SLOTS-1:0] enter_one_hot;
+  output wire [SLOTS*SLOTS-1:0] age_order;
 
-  // SCL queues
+  // SCL queues, one commit a cycle to either engine
   input wire [SLOTS-1:0] hp_ready;
   input wire [SLOTS-1:0] np_ready;
   output wire [SLOTS-1:0] commit_choice;
@@ -124,14 +126,17 @@ module tmg_bsched_queue (
     bp_np_head = oldest(bp_np_ready, older_flat);
   end
 
+  assign age_order = older_flat;
+
   // ===========================================================================
   // Commit priority
   // ===========================================================================
   // High-priority jobs are committed first, but a normal job at the head of
   // its queue is committed once 8 high-priority commits have passed it. It
   // counts the high-priority commits of its engine that pass it while it is
-  // the head, from the time it enters the queue. A slot is in one queue at a
-  // time, so one counter serves both engines.
+  // the head, from the time it enters the queue. The SCL commits of both SCL
+  // engines count together. A slot is in one queue at a time, so one counter
+  // serves BP and SCL.
   reg  [SKIP_W-1:0] passes_reg   [0:SLOTS-1];
   wire [SKIP_W-1:0] np_passes;
   wire [SKIP_W-1:0] bp_np_passes;

@@ -2,15 +2,17 @@
 # bsched_env.py : models around the scheduler and the expected results
 # ---------------------------------------------------------------------------
 """Cycle-stepped models of the command processor, rate recovery, code
-construction and the BP and SCL engines around tmg_bsched.
+construction, the BP engine and the two SCL engines around tmg_bsched.
 
 Every input changes at a falling edge and every output is read in the
 read-only phase after it, so a handshake seen in cycle c happens at the
 rising edge that ends cycle c. The expected result of each job follows the
 scheduler's rules as the specification states them, from the outcomes the
-models chose, and never from the scheduler's own state. The one internal
-signal read is each engine's commit strobe, which only gives the cycle of a
-priority decision, so the models can tell which jobs were waiting then.
+models chose, and never from the scheduler's own state. The internal
+signals read are the commit strobes with the slot that they commit (the BP
+one, and the SCL one with its engine and kind), which give the cycle, job and
+target of a decision, so the models can tell which jobs were waiting then and
+which engines could take the job, and check the decision against the rules.
 """
 
 import random
@@ -35,13 +37,22 @@ ST_ABORTED = 0x40
 ENG_NONE = 0
 ENG_BP = 1
 ENG_SCL = 2
+ENG_SCL1 = 3
 BPC_NOT_RUN = 0
 BPC_RESOLVED = 1
 BPC_CONVERGED = 2
 BPC_OSCILLATION = 3
 BPC_UNCONVERGED = 4
 BPC_WATCHDOG = 5
-CC_TARGET = {"scl": 0, "bp": 1}
+CC_TARGET = {"scl0": 0, "bp": 1, "scl1": 3}
+ENGINE_CODE = {"scl0": ENG_SCL, "scl1": ENG_SCL1, "bp": ENG_BP}
+SCL_CODES = (ENG_SCL, ENG_SCL1)
+SCL_ENGINES = ("scl0", "scl1")
+# Kinds of an SCL commit (scl_commit_kind)
+KIND_ONLY = 0
+KIND_IDLE = 1
+KIND_EARLIER = 2
+KIND_TIE = 3
 RESP_OKAY = 0
 RESP_SLVERR = 2
 RESP_DECERR = 3
@@ -125,6 +136,7 @@ class Job:
     queued_since: int = -1
     committed: bool = False
     engine_final: int = ENG_NONE
+    runs: list = field(default_factory=list)
     bp_iters: int = 0
     bp_class: int = BPC_NOT_RUN
     bp_starts: int = 0
@@ -138,6 +150,9 @@ class Job:
     rr_done_cycle: int = -1
     passes_sure: int = 0
     passes_maybe: int = 0
+    commit_cycle: int = -1
+    cc_cycle: int = -1
+    scl_full_at_dispatch: bool = False
 
     def __post_init__(self):
         self.stage = "bp" if self.bp_en else "scl"
@@ -236,25 +251,35 @@ class Engine:
 
     def __init__(self, name):
         self.name = name
+        self.kind = "bp" if name == "bp" else "scl"
+        self.lane = SCL_ENGINES.index(name) if self.kind == "scl" else None
         self.target = CC_TARGET[name]
+        self.code = ENGINE_CODE[name]
         self.reset()
 
     def reset(self):
         self.tables_for = None
         self.next_written = False
         self.next_free_low = 0
+        self.free_driven = 0
         self.job = None
         self.result = None
         self.result_at = -1
         self.aborted = False
         self.expired = False
         self.accepted_at = -1
-        self.decided = None
-        self.waiting = []
+        self.committed_job = None
+        self.commit_cycle = -1
+        self.requested = False
+        self.guard_cycle = -10
 
     @property
     def idle(self):
         return self.job is None
+
+    @property
+    def committed(self):
+        return self.committed_job is not None
 
 
 # ---------------------------------------------------------------------------
@@ -263,7 +288,8 @@ class Engine:
 class Bench:
     def __init__(self, dut, seed, watchdog_cycles, res_ready_rate=0.8, job_rate=0.7,
                  rr_ready_rate=0.7, cc_ready_rate=0.6, next_free_rate=0.9, rr_depth=1,
-                 cc_latencies=(2, 8, 30, 120, 200), wdog_scl=5000):
+                 cc_latencies=(2, 8, 30, 120, 200), wdog_scl=5000, scl_enable=3,
+                 job_ready_rate=0.5, start_together=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -276,11 +302,16 @@ class Bench:
         self.rr_depth = rr_depth
         self.cc_latencies = cc_latencies
         self.wdog_scl = wdog_scl
+        self.scl_enable = scl_enable
+        self.job_ready_rate = job_ready_rate
+        self.start_together = start_together
         self.pending = {RING_HP: [], RING_NP: []}
         self.offered_job = None
-        self.scl = Engine("scl")
+        self.scl0 = Engine("scl0")
+        self.scl1 = Engine("scl1")
         self.bp = Engine("bp")
-        self.engines = {"scl": self.scl, "bp": self.bp}
+        self.engines = {"scl0": self.scl0, "scl1": self.scl1, "bp": self.bp}
+        self.scl_engines = [self.scl0, self.scl1]
         self.reset_state()
         self.abort_start = {RING_HP: -1, RING_NP: -1}
         self.completed = []
@@ -288,10 +319,16 @@ class Bench:
         self.dispatch_order = {RING_HP: [], RING_NP: []}
         self.commits = []
         self.retries = 0
-        self.abort_pulses = {"scl": 0, "bp": 0}
+        self.abort_pulses = {"scl0": 0, "scl1": 0, "bp": 0}
+        self.discards = {"scl0": 0, "scl1": 0, "bp": 0}
         self.expiries = 0
+        self.engine_expiries = {"scl0": 0, "scl1": 0}
         self.most_passes = {"scl": 0, "bp": 0}
         self.both_busy = 0
+        self.both_scl_busy = 0
+        self.kinds = {}
+        self.scl_commits = {"scl0": 0, "scl1": 0}
+        self.cc_waits = 0
         self.misses = 0
         self.reset_job = None
         self.reset_job_delay = -1
@@ -310,6 +347,7 @@ class Bench:
         self.cc_open = None
         self.cc_engine = None
         self.cc_done_at = -1
+        self.cc_valid_last = False
         for engine in self.engines.values():
             engine.reset()
         self.abort = {RING_HP: False, RING_NP: False}
@@ -333,12 +371,13 @@ class Bench:
         dut.rr_done_all_zero.value = 0
         dut.cc_req_ready.value = 0
         dut.cc_done_pulse.value = 0
-        dut.scl_next_free.value = 1
+        dut.scl_enable.value = self.scl_enable
+        dut.scl_next_free.value = 3
         dut.scl_job_ready.value = 0
         dut.bp_next_free.value = 1
         dut.bp_job_ready.value = 0
         dut.wdog_scl.value = self.wdog_scl
-        self.drive_scl_result(None)
+        self.drive_scl_results()
         self.drive_bp_result(None)
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
@@ -348,15 +387,22 @@ class Bench:
         self.pending[job.ring].append(job)
         self.jobs[job.in_addr] = job
 
-    def drive_scl_result(self, result):
+    def drive_scl_results(self):
+        """Both SCL result lanes, lane e in bits [W*e + W-1 : W*e]."""
         dut = self.dut
-        dut.scl_res_valid.value = 1 if result else 0
-        result = result or {"status": 0, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
-        dut.scl_res_status.value = result["status"]
-        dut.scl_res_found.value = result["found"]
-        dut.scl_res_rnti_idx.value = result["rnti_idx"]
-        dut.scl_res_metric.value = result["metric"]
-        dut.scl_res_payload.value = result["payload"]
+        idle = {"status": 0, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
+        widths = {"status": 8, "found": 1, "rnti_idx": 2, "metric": 10, "payload": 144}
+        words = {name: 0 for name in widths}
+        valid = 0
+        for engine in getattr(self, "scl_engines", []):
+            result = engine.result or idle
+            if engine.result:
+                valid |= 1 << engine.lane
+            for name, width in widths.items():
+                words[name] |= result[name] << (width * engine.lane)
+        dut.scl_res_valid.value = valid
+        for name, word in words.items():
+            getattr(dut, f"scl_res_{name}").value = word
 
     def drive_bp_result(self, result):
         dut = self.dut
@@ -380,6 +426,10 @@ class Bench:
 
     def reset(self, cycles):
         self.reset_cycles_left = cycles
+
+    @property
+    def scl_abort_pulses(self):
+        return self.abort_pulses["scl0"] + self.abort_pulses["scl1"]
 
     # ---------------------------------------------------------------- drive
     def drive(self):
@@ -414,6 +464,7 @@ class Bench:
         dut.abort_hp.value = int(self.abort[RING_HP])
         dut.abort_np.value = int(self.abort[RING_NP])
         dut.wdog_scl.value = self.wdog_scl
+        dut.scl_enable.value = self.scl_enable
 
         # Rate recovery
         dut.rr_start_ready.value = int(len(self.rr_active) < self.rr_depth
@@ -438,26 +489,38 @@ class Bench:
         dut.cc_done_pulse.value = int(pulse)
 
         # Engines: the next set stays full from the table writes until a job
-        # takes it or the scheduler discards it
+        # takes it or the scheduler discards it. With start_together, the idle
+        # SCL engines share one ready coin, so two offers can start at once.
+        coin = rng.random() < self.job_ready_rate
+        scl_free = 0
+        scl_ready = 0
         for engine in self.engines.values():
             if engine.next_free_low:
                 engine.next_free_low -= 1
             elif rng.random() > self.next_free_rate:
                 engine.next_free_low = rng.randint(1, 12)
-            ready = int(engine.idle and rng.random() < 0.5)
+            shared = self.start_together and engine.kind == "scl"
+            ready = int(engine.idle and (coin if shared else rng.random() < self.job_ready_rate))
             free = int(engine.next_free_low == 0 and not engine.next_written)
-            getattr(dut, f"{engine.name}_next_free").value = free
-            getattr(dut, f"{engine.name}_job_ready").value = ready
+            engine.free_driven = free
+            if engine.kind == "scl":
+                scl_free |= free << engine.lane
+                scl_ready |= ready << engine.lane
+            else:
+                dut.bp_next_free.value = free
+                dut.bp_job_ready.value = ready
             if engine.job is not None and engine.result is None and self.cycle >= engine.result_at:
                 engine.result = self.engine_outcome(engine)
-        self.drive_scl_result(self.scl.result)
+        dut.scl_next_free.value = scl_free
+        dut.scl_job_ready.value = scl_ready
+        self.drive_scl_results()
         self.drive_bp_result(self.bp.result)
 
     def engine_outcome(self, engine):
         job = engine.job
         step = job.current
         rng = self.rng
-        if engine.name == "bp":
+        if engine.kind == "bp":
             junk = {"iters": rng.randint(0, 63), "class": rng.randint(0, 5)}
             if engine.aborted:
                 return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "payload": 0, **junk}
@@ -494,15 +557,26 @@ class Bench:
             return
         cycle = self.cycle
 
-        # Priority decisions: the jobs waiting in each queue when the
-        # engine committed, checked when the job asks for its tables
-        for engine, strobe in ((self.scl, "commit_fire"), (self.bp, "bp_commit_fire")):
-            if value(strobe):
-                assert engine.decided is None, f"second {engine.name} commit before tables were asked"
-                engine.decided = cycle
-                engine.waiting = [job for job in self.outstanding.values()
-                                  if job.in_queue and job.stage == engine.name
-                                  and job.natural is None and job.abort_cycle < 0]
+        # Commits: the engine choice, and queue order and priority among the
+        # jobs waiting when the engine committed
+        pulse = value("scl_commit_pulse")
+        self.check_scl_commit(pulse, value("scl_commit_kind"), cycle)
+        strobes = [(engine, (pulse >> engine.lane) & 1, "commit_choice")
+                   for engine in self.scl_engines]
+        strobes.append((self.bp, value("bp_commit_fire"), "bp_commit_choice"))
+        for engine, strobe, choice in strobes:
+            if strobe:
+                assert not engine.committed, f"second {engine.name} commit before the first started"
+                one_hot = value(choice)
+                assert one_hot and one_hot & (one_hot - 1) == 0, f"{choice} {one_hot:#x}"
+                job = self.slot_job[one_hot.bit_length() - 1]
+                waiting = [other for other in self.outstanding.values()
+                           if other.in_queue and other.stage == engine.kind
+                           and other.natural is None and other.abort_cycle < 0]
+                self.commit(job, cycle, engine, waiting)
+                engine.committed_job = job
+                engine.commit_cycle = cycle
+                engine.requested = False
 
         # Job intake
         if self.offered_job and value("job_ready"):
@@ -537,6 +611,7 @@ class Bench:
                 self.slot_uses[slot] += 1
             job.slot = slot
             job.dispatches.append(cycle)
+            job.scl_full_at_dispatch = all(engine.committed for engine in self.scl_engines)
             job.enter_queue(cycle)
             self.slot_job[slot] = job
             self.rr_active.append((slot, job, cycle + job.current.rr_cycles))
@@ -554,7 +629,11 @@ class Bench:
             self.rr_done_offer = None
 
         # Code construction
-        if value("cc_req_valid") and value("cc_req_ready"):
+        cc_valid = bool(value("cc_req_valid"))
+        if cc_valid and not self.cc_valid_last:
+            self.check_cc_order(value("cc_req_target"), cycle)
+        self.cc_valid_last = cc_valid
+        if cc_valid and value("cc_req_ready"):
             target = value("cc_req_target")
             names = [name for name, engine in self.engines.items() if engine.target == target]
             assert names, f"tables requested for target {target}"
@@ -564,9 +643,9 @@ class Bench:
             assert value("cc_req_log2n") == job.log2n and value("cc_req_k") == job.k
             assert not engine.next_written, f"{engine.name} tables requested into a full next set"
             assert self.cc_open is None, "second table request while a build is open"
-            assert engine.decided is not None, f"{engine.name} tables requested without a commit"
-            self.commit(job, engine.decided, engine.name, engine.waiting)
-            engine.decided = None
+            assert engine.committed_job is job, (
+                f"{engine.name} tables requested for job {job.number}, which is not committed to it")
+            job.cc_cycle = cycle
             self.cc_open = job
             self.cc_engine = engine
             self.cc_done_at = cycle + self.rng.choice(self.cc_latencies)
@@ -578,102 +657,196 @@ class Bench:
             self.cc_engine = None
 
         # Discard of a cancelled job's tables
-        for engine in self.engines.values():
-            if value(f"{engine.name}_next_discard_pulse"):
+        discards = [(engine, (value("scl_next_discard_pulse") >> engine.lane) & 1)
+                    for engine in self.scl_engines]
+        discards.append((self.bp, value("bp_next_discard_pulse")))
+        for engine, discard in discards:
+            if discard:
                 assert engine.next_written, f"discard of an empty {engine.name} next set"
                 assert engine.tables_for is not None, "discard without tables"
+                job = engine.tables_for
+                assert job.natural is not None or job.abort_cycle >= 0, (
+                    f"{engine.name} discarded the tables of job {job.number}, which had not ended")
                 engine.tables_for = None
                 engine.next_written = False
+                engine.committed_job = None
+                engine.guard_cycle = cycle
+                self.discards[engine.name] += 1
 
         # Engine starts
-        for engine in self.engines.values():
-            if value(f"{engine.name}_job_valid") and value(f"{engine.name}_job_ready"):
-                self.start_job(engine, value, cycle)
+        for engine in self.scl_engines:
+            lane = engine.lane
+            if (value("scl_job_valid") >> lane) & 1 and (value("scl_job_ready") >> lane) & 1:
+                self.start_job(engine, self.lane_reader(value, lane), cycle)
+        if value("bp_job_valid") and value("bp_job_ready"):
+            self.start_job(self.bp, lambda name, width: value(f"bp_{name}"), cycle)
 
         # Abort and watchdog pulses
-        self.check_watchdog(value, cycle)
-        for engine in self.engines.values():
-            if value(f"{engine.name}_abort_pulse"):
+        for engine in self.scl_engines:
+            self.check_watchdog(engine, (value("scl_wdog_pulse") >> engine.lane) & 1, cycle)
+        aborts = [(engine, (value("scl_abort_pulse") >> engine.lane) & 1) for engine in self.scl_engines]
+        aborts.append((self.bp, value("bp_abort_pulse")))
+        for engine, abort in aborts:
+            if abort:
                 self.abort_pulses[engine.name] += 1
                 job = engine.job
                 assert job is not None, f"{engine.name} abort pulse with the engine idle"
-                expiry = engine.name == "scl" and value("scl_wdog_pulse")
+                expiry = engine.kind == "scl" and (value("scl_wdog_pulse") >> engine.lane) & 1
                 assert self.abort[job.ring] or expiry, f"{engine.name} abort pulse without a cause"
                 assert not engine.aborted, f"second {engine.name} abort pulse for one job"
                 if engine.result is None:
                     engine.aborted = True
                     engine.result_at = min(engine.result_at, cycle + self.rng.randint(1, 4))
 
-        # Engine results
-        if self.scl.result is not None and value("scl_res_ready"):
-            self.take_scl(cycle)
+        # Engine results: SCL0 takes the output first, then SCL1, then BP
+        for engine in self.scl_engines:
+            if engine.result is not None and (value("scl_res_ready") >> engine.lane) & 1:
+                self.take_scl(engine, cycle)
         if self.bp.result is not None and value("bp_res_ready"):
             self.take_bp(cycle)
-        if self.scl.job is not None and self.bp.job is not None:
-            assert self.scl.job is not self.bp.job, "one job in both engines"
+        busy = [engine.job for engine in self.engines.values() if engine.job is not None]
+        assert len(busy) == len(set(id(job) for job in busy)), "one job in two engines"
+        if self.bp.job is not None and any(engine.job is not None for engine in self.scl_engines):
             self.both_busy += 1
+        if all(engine.job is not None for engine in self.scl_engines):
+            self.both_scl_busy += 1
 
         # Results
         if value("res_valid") and value("res_ready"):
             offered = self.job_by_addr(value("rr_start_in_addr")) if value("rr_start_valid") else None
             self.take_result(unpack(value("res_data"), Q_FIELDS), cycle, offered)
 
-    def start_job(self, engine, value, cycle):
+    def lane_reader(self, value, lane):
+        """Reads one lane of an SCL bus of width bits a lane. The other lane
+        may hold unknown bits while its valid is low, so only this lane's bits
+        are converted."""
+        def read(name, width):
+            bits = str(getattr(self.dut, f"scl_{name}").value)
+            end = len(bits) - width * lane
+            return int(bits[end - width:end], 2)
+        return read
+
+    def scl_able(self, cycle):
+        """SCL engines that may take a commit in this cycle: enabled (SCL0
+        alone for an enable of 0), next set free, nothing committed, and no
+        start or discard in the cycle before."""
+        enable = self.scl_enable or 1
+        return [engine for engine in self.scl_engines
+                if (enable >> engine.lane) & 1 and engine.free_driven and not engine.committed
+                and engine.guard_cycle != cycle - 1]
+
+    def check_scl_commit(self, pulse, kind, cycle):
+        """The engine and kind of an SCL commit follow the choice rule, and a
+        job that has waited in the SCL queues is committed when an engine can
+        take it."""
+        able = self.scl_able(cycle)
+        if pulse == 0:
+            waiting = [job for job in self.outstanding.values()
+                       if job.in_queue and job.stage == "scl" and job.natural is None
+                       and job.abort_cycle < 0 and job.queued_since <= cycle - COMMIT_SLACK]
+            assert not (able and waiting), (
+                f"cycle {cycle}: job {waiting[0].number if waiting else -1} waits while "
+                f"{[engine.name for engine in able]} could take it")
+            return
+        assert pulse in (1, 2), f"SCL commit to engines {pulse:#b} at once"
+        if len(able) == 1:
+            expected, expected_kind = able[0], KIND_ONLY
+        elif not able:
+            raise AssertionError(f"cycle {cycle}: SCL commit with no engine able to take it")
+        else:
+            idle = [engine for engine in able if engine.job is None]
+            if len(idle) == 1:
+                expected, expected_kind = idle[0], KIND_IDLE
+            elif len(idle) == 2 or self.scl0.accepted_at == self.scl1.accepted_at:
+                expected, expected_kind = self.scl0, KIND_TIE
+            else:
+                expected = min(able, key=lambda engine: engine.accepted_at)
+                expected_kind = KIND_EARLIER
+        taken = self.scl_engines[pulse.bit_length() - 1]
+        assert taken is expected and kind == expected_kind, (
+            f"cycle {cycle}: commit to {taken.name} kind {kind}, expected {expected.name} "
+            f"kind {expected_kind} (able {[engine.name for engine in able]})")
+        both_busy = expected_kind == KIND_TIE and all(engine.job for engine in able)
+        label = "tie_busy" if both_busy else expected_kind
+        self.kinds[label] = self.kinds.get(label, 0) + 1
+        self.scl_commits[taken.name] += 1
+
+    def check_cc_order(self, target, cycle):
+        """A table request rises one cycle after its grant. Every other engine
+        that already waited for tables in the grant cycle holds a younger job."""
+        owner = [engine for engine in self.engines.values() if engine.target == target]
+        assert owner, f"tables requested for target {target}"
+        owner = owner[0]
+        assert owner.committed and not owner.requested, f"{owner.name} tables requested twice"
+        owner.requested = True
+        for engine in self.engines.values():
+            if (engine is not owner and engine.committed and not engine.requested
+                    and engine.commit_cycle <= cycle - 2):
+                assert engine.committed_job.accepted > owner.committed_job.accepted, (
+                    f"tables of job {owner.committed_job.number} ({owner.name}) went ahead of "
+                    f"the older job {engine.committed_job.number} ({engine.name})")
+                self.cc_waits += 1
+
+    def start_job(self, engine, field_of, cycle):
         name = engine.name
-        slot = value(f"{name}_job_slot")
+        slot = field_of("job_slot", 3)
         job = self.slot_job[slot]
         assert engine.tables_for is job, f"job {job.number} started on tables of another job"
         assert job.natural is None, f"job {job.number} started after it ended"
         assert job.rr_done_cycle >= job.dispatches[-1], "started before its slot was full"
-        assert job.stage == name, f"job {job.number} of stage {job.stage} started in {name}"
-        assert value(f"{name}_job_k") == job.k and value(f"{name}_job_log2n") == job.log2n
-        assert value(f"{name}_job_type") == job.job_type
-        assert value(f"{name}_job_rnti_cnt") == len(job.rntis)
-        rnti = value(f"{name}_job_rnti")
+        assert job.stage == engine.kind, f"job {job.number} of stage {job.stage} started in {name}"
+        assert field_of("job_k", 11) == job.k and field_of("job_log2n", 4) == job.log2n
+        assert field_of("job_type", 4) == job.job_type
+        assert field_of("job_rnti_cnt", 3) == len(job.rntis)
+        rnti = field_of("job_rnti", 64)
         for index, expected in enumerate(job.rntis):
             assert (rnti >> (16 * index)) & 0xFFFF == expected
-        if name == "scl":
-            assert value("scl_job_list_log2") == job.list_log2
+        if engine.kind == "scl":
+            assert field_of("job_list_log2", 2) == job.list_log2
             job.scl_starts += 1
         else:
-            assert value("bp_job_term") == job.term
-            assert value("bp_job_iter_cap") == job.iter_cap
-            assert value("bp_job_scale") == job.scale
+            assert field_of("job_term", 2) == job.term
+            assert field_of("job_iter_cap", 6) == job.iter_cap
+            assert field_of("job_scale", 5) == job.scale
             job.bp_starts += 1
+        assert engine.committed_job is job, f"{name} started job {job.number}, committed elsewhere"
+        job.runs.append(name)
         engine.tables_for = None
         engine.next_written = False
+        engine.committed_job = None
+        engine.guard_cycle = cycle
         engine.job = job
         engine.aborted = False
         engine.expired = False
         engine.result = None
         engine.accepted_at = cycle
         step = job.current
-        if name == "bp":
+        if engine.kind == "bp":
             engine.result_at = cycle + step.bp_cycles
         else:
             engine.result_at = NEVER if step.scl == "hang" else cycle + step.scl_cycles
         engine.next_free_low = self.rng.randint(0, 3)
 
-    def check_watchdog(self, value, cycle):
-        """The SCL watchdog expires when the engine has held a job for
+    def check_watchdog(self, engine, pulse, cycle):
+        """An SCL watchdog expires when its engine has held a job for
         WDOG_SCL cycles without a result and without an abort; the pulse
         follows one cycle later."""
-        engine = self.scl
-        pulse = value("scl_wdog_pulse")
         due = False
         if engine.job is not None and not engine.expired and not engine.aborted:
             check = engine.accepted_at + 1 + self.wdog_scl
             job = engine.job
             abort_seen = job.abort_cycle >= 0 and job.abort_cycle <= check
             due = cycle == check + 1 and engine.result_at > check and not abort_seen
-        assert pulse == int(due), f"SCL watchdog pulse {pulse}, expected {int(due)} at cycle {cycle}"
+        assert pulse == int(due), (
+            f"{engine.name} watchdog pulse {pulse}, expected {int(due)} at cycle {cycle}")
         if pulse:
-            assert value("scl_abort_pulse"), "watchdog expiry without the abort pulse"
+            assert (int(self.dut.scl_abort_pulse.value) >> engine.lane) & 1, (
+                "watchdog expiry without the abort pulse")
             engine.expired = True
             self.expiries += 1
+            self.engine_expiries[engine.name] += 1
 
-    def take_scl(self, cycle):
-        engine = self.scl
+    def take_scl(self, engine, cycle):
         job = engine.job
         result = engine.result
         abort_seen = self.abort[job.ring] or job.abort_cycle >= 0
@@ -682,14 +855,14 @@ class Bench:
             job.pass_index = 1
             self.retries += 1
         elif first:
-            job.engine_final = ENG_SCL
-            job.ended_naturally(job.plain(ST_ABORTED, ENG_SCL), cycle)
+            job.engine_final = engine.code
+            job.ended_naturally(job.plain(ST_ABORTED, engine.code), cycle)
         else:
-            job.engine_final = ENG_SCL
+            job.engine_final = engine.code
             status = ST_ERR_WATCHDOG if engine.expired else result["status"]
             found = status == ST_OK
             dci = found and job.job_type == JOB_DCI
-            outcome = job.plain(status, ENG_SCL)
+            outcome = job.plain(status, engine.code)
             outcome.update({
                 "found": int(found), "rnti_idx": result["rnti_idx"] if dci else 0,
                 "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
@@ -745,7 +918,8 @@ class Bench:
 
     # ---------------------------------------------------------------- checks
     def commit(self, job, decided, engine, candidates):
-        """Queue order and priority at commit, per engine.
+        """Queue order and priority at commit, per queue pair (BP, or SCL
+        for both SCL engines together).
 
         The candidates are the jobs that waited in the engine's queue when it
         committed. A job that entered its queue within COMMIT_SLACK cycles of the decision
@@ -754,11 +928,13 @@ class Bench:
         surely passed it at the head, which must never exceed 8, and those that
         may have, below 8 of which it must not jump a waiting high-priority job.
         """
-        assert job.stage == engine, f"job {job.number} of stage {job.stage} committed to {engine}"
+        assert job.stage == engine.kind, (
+            f"job {job.number} of stage {job.stage} committed to {engine.name}")
         assert job.in_queue and not job.committed, f"job {job.number} committed twice in one pass"
         job.committed = True
         job.in_queue = False
-        self.commits.append((job.ring, job.number, decided, engine))
+        job.commit_cycle = decided
+        self.commits.append((job.ring, job.number, decided, engine.name))
 
         def waiting(ring, slack):
             return sorted((other for other in candidates
@@ -780,12 +956,12 @@ class Bench:
             if normal_sure and normal_maybe[0] is normal_sure[0]:
                 head = normal_sure[0]
                 head.passes_sure += 1
-                self.most_passes[engine] = max(self.most_passes[engine], head.passes_sure)
+                self.most_passes[engine.kind] = max(self.most_passes[engine.kind], head.passes_sure)
                 assert head.passes_sure <= PASS_LIMIT, (
                     f"normal job {head.number} passed by {head.passes_sure} high-priority "
-                    f"{engine} commits")
+                    f"{engine.kind} commits")
         elif high_sure and job.passes_maybe < PASS_LIMIT:
-            raise AssertionError(f"normal job {job.number} committed to {engine} ahead of "
+            raise AssertionError(f"normal job {job.number} committed to {engine.name} ahead of "
                                  f"high-priority job {high_sure[0].number} after "
                                  f"{job.passes_maybe} passes")
 
@@ -798,7 +974,7 @@ class Bench:
                             if entry is not None and entry[1] is job]
         assert not in_rate_recovery, f"job {job.number} reported while in rate recovery"
         assert offered is not job, f"job {job.number} reported while offered to rate recovery"
-        assert job is not self.scl.job and job is not self.bp.job, (
+        assert all(job is not engine.job for engine in self.engines.values()), (
             f"job {job.number} reported while in an engine")
         expected = job.expected()
         assert job.natural is not None or job.abort_cycle >= 0, f"job {job.number} result out of nothing"

@@ -6,8 +6,8 @@ import random
 
 import cocotb
 
-from bsched_env import (RING_HP, RING_NP, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK, Bench,
-                        add_jobs, make_job, statuses)
+from bsched_env import (RING_HP, RING_NP, SCL_CODES, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK,
+                        Bench, add_jobs, make_job, statuses)
 
 
 @cocotb.test()
@@ -22,8 +22,9 @@ async def test_clean_flow(dut):
     bench.check_dispatch_order()
     assert all(uses >= 5 for uses in bench.slot_uses), f"slot uses {bench.slot_uses}"
     assert statuses(jobs).keys() <= {ST_OK, ST_NOT_FOUND}
-    assert all(job.result["engine"] == 2 for job in jobs)
-    dut._log.info("slot uses %s", bench.slot_uses)
+    assert all(job.result["engine"] in SCL_CODES for job in jobs)
+    assert all(count >= 20 for count in bench.scl_commits.values()), bench.scl_commits
+    dut._log.info("slot uses %s, SCL commits %s", bench.slot_uses, bench.scl_commits)
 
 
 @cocotb.test()
@@ -129,9 +130,10 @@ async def test_abort_with_result_waiting(dut):
             bench.add(job)
         bench.res_ready_rate = 0.0
         # a result still offered after a step found the output full
-        while bench.scl.result is None:
+        while all(engine.result is None for engine in bench.scl_engines):
             await bench.step()
-        waiting = bench.scl.job
+        holder = next(engine for engine in bench.scl_engines if engine.result is not None)
+        waiting = holder.job
         for _ in range(rng.randint(1, 5)):
             await bench.step()
         bench.set_abort(RING_HP, True)
@@ -143,7 +145,7 @@ async def test_abort_with_result_waiting(dut):
         bench.set_abort(RING_HP, False)
         await bench.run()
         assert waiting.result["status"] == ST_ABORTED and waiting.result["found"] == 0
-        assert waiting.result["engine"] == 2
+        assert waiting.result["engine"] == holder.code
         raced += 1
     assert raced == 6
 

@@ -6,8 +6,8 @@ import random
 
 import cocotb
 
-from bsched_env import (BPC_NOT_RUN, BPC_RESOLVED, BPC_WATCHDOG, ENG_BP, ENG_NONE, ENG_SCL,
-                        RING_HP, RING_NP, ST_ABORTED, ST_ERR_ECC, ST_ERR_WATCHDOG, ST_NOT_FOUND,
+from bsched_env import (BPC_NOT_RUN, BPC_RESOLVED, BPC_WATCHDOG, ENG_BP, ENG_NONE, RING_HP,
+                        RING_NP, SCL_CODES, ST_ABORTED, ST_ERR_ECC, ST_ERR_WATCHDOG, ST_NOT_FOUND,
                         ST_OK, Bench, add_jobs, make_job, statuses)
 
 
@@ -53,7 +53,7 @@ async def test_bp_miss_to_scl(dut):
     classes = set()
     for job in jobs:
         result = job.result
-        assert result["engine"] == ENG_SCL and result["status"] in (ST_OK, ST_NOT_FOUND)
+        assert result["engine"] in SCL_CODES and result["status"] in (ST_OK, ST_NOT_FOUND)
         assert result["bp_class"] == job.passes[0].bp_class
         assert result["bp_iters"] == job.passes[0].bp_iters
         assert len(job.dispatches) == 1 and job.bp_starts == 1 and job.scl_starts == 1
@@ -81,8 +81,9 @@ async def test_bp_ecc_retry(dut):
         kind = job.number % 4
         result = job.result
         assert result["retried"] == 1 and len(job.dispatches) == 2 and job.bp_starts == 2
-        expected = ((ST_OK, ENG_BP), (ST_ERR_ECC, ENG_BP), (ST_OK, ENG_SCL), (ST_ERR_ECC, ENG_SCL))[kind]
-        assert (result["status"], result["engine"]) == expected, f"job {job.number}: {result}"
+        expected = ((ST_OK, "bp"), (ST_ERR_ECC, "bp"), (ST_OK, "scl"), (ST_ERR_ECC, "scl"))[kind]
+        engine = "bp" if result["engine"] == ENG_BP else "scl" if result["engine"] in SCL_CODES else "none"
+        assert (result["status"], engine) == expected, f"job {job.number}: {result}"
         if kind == 1:
             assert result["bp_class"] == BPC_NOT_RUN and result["bp_iters"] == 0
 
@@ -101,7 +102,7 @@ async def test_scl_watchdog_retry(dut):
     assert bench.expiries == 60 and bench.retries == 60
     for job in jobs:
         assert job.result["status"] == ST_OK and job.result["retried"] == 1
-        assert job.result["engine"] == ENG_SCL and job.scl_starts == 2 and len(job.dispatches) == 2
+        assert job.result["engine"] in SCL_CODES and job.scl_starts == 2 and len(job.dispatches) == 2
         assert job.bp_starts == job.bp_en, "a retry after an SCL expiry went back to BP"
 
 
@@ -130,7 +131,7 @@ async def test_scl_double_expiry(dut):
         else:
             assert result["status"] == ST_ERR_WATCHDOG and result["retried"] == 1, (
                 f"job {job.number}: {result}")
-            assert result["engine"] == ENG_SCL and result["found"] == 0
+            assert result["engine"] in SCL_CODES and result["found"] == 0
     assert bench.expiries == 20 * 2 + 20 * 2
 
 
@@ -175,7 +176,7 @@ async def test_ecc_then_expiry(dut):
         assert result["retried"] == 1 and len(job.dispatches) == 2
         assert result["status"] == (ST_ERR_WATCHDOG, ST_ERR_WATCHDOG, ST_ERR_ECC)[kind], (
             f"job {job.number}: {result}")
-        assert result["engine"] == ENG_SCL
+        assert result["engine"] in SCL_CODES
         assert result["bp_class"] == job.passes[1 if kind == 0 else 0].bp_class
 
 
@@ -247,9 +248,11 @@ async def test_abort_bp(dut):
                 step.scl_cycles = 400
             bench.add(job)
 
-        # a job in BP while another waits for SCL after its miss
+        # a job in BP while another waits for SCL after its miss, queued or
+        # committed to an engine
         def ready():
-            queued = [job for job in jobs if job.stage == "scl" and job.in_queue and job.natural is None]
+            queued = [job for job in jobs if job.stage == "scl" and job.scl_starts == 0
+                      and job.natural is None]
             return bench.bp.job in jobs and queued
         while not ready():
             await bench.step()

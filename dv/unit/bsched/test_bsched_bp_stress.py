@@ -53,6 +53,6 @@ async def test_random_bp_abort_reset(dut):
     finished = [job for job in jobs if job.result is not None]
     aborted = [job for job in finished if job.result["status"] == ST_ABORTED]
     assert len(aborted) >= 40, f"{len(aborted)} aborted"
-    assert bench.abort_pulses["bp"] >= 3 and bench.abort_pulses["scl"] >= 3, bench.abort_pulses
+    assert bench.abort_pulses["bp"] >= 3 and bench.scl_abort_pulses >= 3, bench.abort_pulses
     dut._log.info("%d finished, %d aborted, abort pulses %s, expiries %d", len(finished),
                   len(aborted), bench.abort_pulses, bench.expiries)

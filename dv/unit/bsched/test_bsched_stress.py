@@ -6,7 +6,7 @@ import random
 
 import cocotb
 
-from bsched_env import RING_HP, RING_NP, ST_ABORTED, Bench, add_jobs, statuses
+from bsched_env import RING_HP, RING_NP, SCL_CODES, ST_ABORTED, Bench, add_jobs, statuses
 
 
 @cocotb.test()
@@ -31,12 +31,12 @@ async def test_abort(dut):
 
     await bench.run(hook)
     aborted = [job for job in jobs if job.result and job.result["status"] == ST_ABORTED]
-    in_engine = [job for job in aborted if job.result["engine"] == 2]
+    in_engine = [job for job in aborted if job.result["engine"] in SCL_CODES]
     assert len(bench.completed) == 400
     assert len(aborted) >= 40, f"{len(aborted)} aborted"
-    assert bench.abort_pulses["scl"] >= 5 and len(in_engine) >= 5
+    assert bench.scl_abort_pulses >= 5 and len(in_engine) >= 5
     dut._log.info("%d aborted, %d of them in the engine, %d pulses", len(aborted),
-                  len(in_engine), bench.abort_pulses["scl"])
+                  len(in_engine), bench.scl_abort_pulses)
 
 
 @cocotb.test()
