@@ -51,18 +51,18 @@ def es_n0_of(E):
     return THRESHOLD_DB[216] if E <= 432 else THRESHOLD_DB[864]
 
 
-def target_occasion(fw, jobs, rng, grouped):
+def target_occasion(fw, jobs, rng, grouped, bp_on=True):
     """The 48-candidate occasion of the target.
 
     Aggregation levels 1 to 16 (E = 108 per CCE) for DCI sizes K = 48 and
-    64, BP on with the chosen settings and L = 8. Two candidates carry a DCI
+    64, BP on with the chosen settings (or off) and L = 8. Two candidates carry a DCI
     for the UE at the Es/N0 where list-8 SCL reaches BLER 1e-3 for their E,
     four carry DCIs for other RNTIs, and the rest carry noise at the same
     Es/N0. Ungrouped, every candidate has a buffer of its own. Grouped, the
     UE-specific and common search spaces overlap: 16 candidates are checked
     again for the common RNTIs on the same CCEs, so 32 decode groups remain.
     """
-    fields = bp_fields()
+    fields = bp_fields() if bp_on else {}
     shapes = []
     for K in DCI_K:
         for level, count in AGGREGATION.items():
