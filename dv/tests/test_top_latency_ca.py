@@ -31,18 +31,18 @@ def choices(name, default):
 class SclLatencyContended(UciTest):
     """SCL latency of a BP-off job M (N = 512, K = 164, L = 8) on each engine,
     from the last LLR row written to its slot to its SCL result, while the
-    other engine loads a job, a BP job's table build and a UCI job's table
-    build are requested, and M's own build follows them (design review R24).
+    other engine loads a job and the table builds of a BP job and of a UCI
+    job are ahead of M's own (design review R24).
 
-    The other engine E is given a running job X and a committed job O with
-    only E enabled; both engines are then enabled, and a BP-on job P and M
-    are published on the high-priority ring, and a UCI job U on the normal
-    ring, timed so that M's LLRs are stored as X ends and O starts to load.
-    M commits to the idle engine. The probe tells, for each trial, how many
-    cycles of M's load met the other engine's load and whether a BP and a
-    UCI build were requested in one cycle between M's publication and its
-    start; the target applies to every trial, and each engine needs one
-    trial where both kinds of contention were seen."""
+    The other engine is given a running job X and a committed job O with
+    only that engine enabled; both engines are then enabled, a UCI job U is
+    published on the normal ring and, a few cycles later, a BP-on job P and
+    M on the high-priority ring, timed so that M's LLRs are stored as X ends
+    and O starts to load. M commits to the idle engine. For each trial the
+    probe tells how many cycles of M's store load met the other engine's,
+    and whether the BP and the UCI build were both requested and not yet
+    written when rate recovery started M. The target applies to every
+    trial, and each engine needs a trial with both kinds of contention."""
 
     backpressure = 0.0
     read_latency = (2, 8)
@@ -77,7 +77,7 @@ class SclLatencyContended(UciTest):
                 failures.append(f"{NAMES[measured]}: {worst} cycles")
             if not contended:
                 failures.append(f"{NAMES[measured]}: no trial met the other engine's load and "
-                                "a BP and a UCI build at once")
+                                "BP and UCI builds ahead of its own")
         if failures:
             raise AssertionError("; ".join(failures))
 
