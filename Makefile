@@ -41,7 +41,7 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test test-long model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-long model-test scl-latency occasion occasion-ca bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
@@ -49,8 +49,10 @@ help:
 	@echo "model-test  self-checks of the Python model"
 	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
 	@echo "test-long   the runs tagged long (dv/runs/README.rst), without the gate-level run"
-	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level"
+	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level,"
+	@echo "            alone and on each engine under contention"
 	@echo "occasion    48-candidate occasion cycles at the top level (target 61,440)"
+	@echo "occasion-ca two 48-candidate occasions of two cells on both SCL engines (target 61,440)"
 	@echo "bp-target   BP resolution share and iterations at the SCL BLER 1e-3 point"
 	@echo "bp-target-short  the same with fewer codewords (run by ci)"
 	@echo "far         false reports of DCI candidates of noise alone, CRC tests per candidate"
@@ -114,11 +116,13 @@ mutants-ci:
 # The unit run counts from the job offer, which follows the last LLR stored,
 # to the result, and fails above 1,200 cycles. The top-level run counts from
 # the last read beat of the job's LLR buffer to the address of its record,
-# with BP off and then with BP on.
+# with BP off and then with BP on. The contended run measures each SCL
+# engine while the other one loads and BP and UCI table builds are requested.
 scl-latency:
-	$(PYTHON) dv/run_tests.py scl_latency top_latency
+	$(PYTHON) dv/run_tests.py scl_latency top_latency top_latency_ca
 	@grep -h "SCL latency" build/runs/scl_latency/run.log | sed 's/.*SCL latency/SCL latency/'
 	@grep -h "SCL latency top" build/runs/top_latency/run.log | sed 's/.*SCL latency top/SCL latency top/'
+	@grep -h "SCL latency contended" build/runs/top_latency_ca/run.log | sed 's/.*SCL latency contended/SCL latency contended/'
 
 # ---------------------------------------------------------------------------
 # Occasion and BP targets
@@ -128,6 +132,14 @@ scl-latency:
 occasion:
 	$(PYTHON) dv/run_tests.py --tag occasion_target
 	@grep -h "occasion cycles" build/runs/top_occasion_target*/run.log | sed 's/.*occasion cycles/occasion cycles/'
+
+# Two 48-candidate occasions of two cells back to back, BP on for the first
+# and off for the second, on both SCL engines, over three seeds (target
+# 61,440 cycles), and the same load with SCL1 disabled and with BP on for
+# both cells without a target; ci runs the first seed within make test.
+occasion-ca:
+	$(PYTHON) dv/run_tests.py --tag occasion_ca
+	@grep -h "CA occasion cycles" build/runs/top_occasion_ca*/run.log | sed 's/.*CA occasion cycles/CA occasion cycles/'
 
 # Share of DCIs that BP resolves at the SCL BLER 1e-3 point, on the bit-exact
 # model (target 80 % with at most 8 iterations on average).
