@@ -97,6 +97,28 @@ R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset 
       63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
       pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
                                                           recheck mismatches.
+R24   N = 512, K = 164, BP off, while the       Medium    Decode builds go before UCI builds,     ``top_latency_ca`` and
+      other SCL engine loads and a BP and a               oldest first; a BP-off job is           ``top_latency_ca_short``
+      UCI build wait in code construction:                committed at dispatch when a next-job   ``scl_latency_contended``
+      the tables arrive 260 cycles after the              buffer is free, so its tables are       (``make scl-latency``);
+      last LLR and the load waits 96 cycles               built during the fetch; the latency     ``codecon_uci``
+      for the port, so SCL takes about 1,370              is measured under that contention.      ``test_decode_before_uci``
+      cycles.
+R25   Both SCL engines disabled: queued BP      Medium    ``SCL_EN`` never holds two zeros; a     ``top_scl2`` ``write_zero``;
+      misses keep their store slots, no fetch             write that would clear both bits        ``top_registers``;
+      finds a slot, BP idles, the normal                  leaves SCL0 enabled.                    ``front_regs``
+      ring's PBCH never starts and both rings                                                     ``test_scl_enable``
+      stop.
+R26   Both SCL engines busy with full next-job  Low       None: SCL is then the bottleneck. The   ``top_occasion_ca`` and
+      buffers and two BP misses queued: all               carrier-aggregation run reports how     ``top_occasion_ca_side``
+      eight store slots are held and BP waits             often all eight slots are held.         (``make occasion-ca``)
+      for an SCL start.
+R27   SCL0 has just started a long job and      Low       An idle engine is chosen first, then    ``top_scl2`` (every commit
+      SCL1 is nearly done, both next-job                  the engine whose current job started    checked against the rule,
+      buffers free: the oldest job goes to                earlier, then SCL0.                     cover point C41); every
+      SCL0 on the tie and finishes about 900                                                      top-level run (a tie given
+      cycles after the next one, whose record                                                     to SCL1 fails)
+      waits for it.
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)

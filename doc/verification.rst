@@ -96,6 +96,19 @@ T34   Reduced engines of the layout (BP 32           ``bp_reduced``,       Model
       elements, SCL L up to 2, N up to 128)          ``scl_reduced``
 T35   False reports of noise-only DCI candidates     ``far``               No false report; CRC
       (bit-exact model)                                                    tests per candidate
+T36   Top level, both SCL engines: busy at once,     ``top_scl2``,         Records vs model, ENGINE,
+      an engine disabled in mid-traffic, a write     ``top_scl2_errors``   commits and starts per
+      of 0 to ``SCL_EN``, watchdog and store                               engine, choice rule,
+      upset on each engine, abort with both busy,                          ``WDOG_EXP``,
+      PBCH beside DCI, occasions with followers                            ``ECC_FIRST.ENGINE``
+T37   Top level: random jobs, groups and             ``top_scl2_random``   Scoreboard, both ENGINE
+      ``SCL_EN`` writes, with backpressure                                 codes seen
+T38   Top level: carrier-aggregation occasion,       ``top_occasion_ca``   At most 61,440 cycles;
+      two cells of 48 candidates, BP on for the      (``_s2``, ``_s3``,    slot occupancy reported
+      first; with SCL1 off and BP on for both        ``_side``)
+T39   Top level: SCL latency on each engine while    ``top_latency_ca``    At most 1,200 cycles;
+      the other engine loads and BP and UCI builds   (``_short``)          contention seen on each
+      are ahead of its own (design review R24)                             engine
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -130,6 +143,20 @@ and to find the store rows of a retry. The three-bit case of T25 inverts three b
 outcome-cache entry in the array of the cache macro's simulation model, right after the
 entry is written, because ``ECC_INJECT`` flips at most two bits and SECDED corrects or detects
 every such error, so a recheck mismatch cannot be produced through the ports.
+
+Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
+record that the model predicts with an SCL result, and every other field must equal the
+prediction. The engines it takes are those that ``SCL_EN`` enabled at some time between the
+``PI`` write that published the job and the record, with two cycles of overlap at each
+``SCL_EN`` write. A follower carries the ``ENGINE`` of its leader's record. T36 to T39 read,
+inside ``tmg_top``, the scheduler's per-engine job, result and watchdog lanes
+(``u_bsched.scl_job_*``, ``scl_res_*``, ``scl_wdog_pulse``), its rate-recovery start,
+code-construction request and BP handshakes, the store loader request of each engine
+(``u_scl.ld_req_valid``, ``u_scl1.ld_req_valid``) and the UCI encoder's table request, to
+tell which engine ran a job, when the other one loaded and which table builds were
+requested. Every top-level run also reads the scheduler's ``scl_commit_pulse`` and
+``scl_commit_kind``: a commit to an engine that ``SCL_EN`` does not enable, or a tie given to
+SCL1, fails the test, and T36 checks that every commit starts on its engine.
 
 3. Cover points
 ===============
@@ -189,7 +216,19 @@ C22   Store and cache errors, corrected and uncorrectable, injected once and per
 C23   UCI with CRC6 and CRC11, one and two code blocks, with and without PC bits, odd E
 C24   UCI repetition, puncturing and shortening, and the largest E for one and two blocks
 C25   Corner cases of the requirements that the points above leave out
+C40   Each SCL engine's results: found, not found, ``ERR_ECC`` and ``ERR_WATCHDOG``
+C41   Each commit choice of the scheduler for each engine: the only engine that could take
+      the job, an idle engine over a busy one, the engine whose job started earlier, and a
+      tie given to SCL0
+C42   Each ``SCL_EN`` state held over a job from its publication to its record (both, SCL0
+      alone, SCL1 alone), a write of 0 read back as 0x1, and each engine finishing a job
+      after it was disabled
 ====  ===================================================================================
+
+C40 and C42 are taken from the records of jobs that an SCL engine completed, followers left
+out, and C42's states from the ``SCL_EN`` writes of the test. C41 is taken in every cycle in
+which ``scl_commit_pulse`` is set, with ``scl_commit_kind`` 0 to 3 for the four choices in
+the order above.
 
 C25 has four bins: a repetition-mode job whose sum at every circular-buffer position passes
 +/-31 and ends saturated, a job whose last SCL path dies in the leaf that holds the first

@@ -126,6 +126,12 @@ Run                        Checks kept in make test  Reason
 ``top_random_abort_long``  ``top_random_abort``      200 random jobs in place of 40
 ``top_occasion_target_s2`` ``top_occasion_target``   Second seed of the occasion target
 ``top_occasion_target_s3`` ``top_occasion_target``   Third seed of the occasion target
+``top_latency_ca``         ``top_latency_ca_short``  24 contended trials in place of 4.
+                                                     ``make scl-latency`` runs it by name
+``top_occasion_ca_s2``     ``top_occasion_ca``       Second seed of the carrier-aggregation target
+``top_occasion_ca_s3``     ``top_occasion_ca``       Third seed of the carrier-aggregation target
+``top_occasion_ca_side``   none                      Two loads reported without a target, run by
+                                                     ``make occasion-ca``
 ``top_seq_wrap``           none                      More than 65,536 records take about an hour
 ``top_gate``               none                      Synthesized netlist, run by ``make gate``
 ========================== ========================= ==============================================
