@@ -352,11 +352,14 @@ module tmg_top #(
   assign wdog_pulses = {scl_wdog_pulse[1], uci_wdog_pulse, bp_wdog_pulse, scl_wdog_pulse[0]};
 
   // Store loader to engine code
+  localparam [1:0] LOADER_BP_CODE = LOADER_BP[1:0];
+  localparam [1:0] LOADER_SCL1_CODE = LOADER_SCL1[1:0];
+
   always @(*) begin
     case (ecc_event_loader)
-      LOADER_BP:   ecc_event_engine = ENG_BP;
-      LOADER_SCL1: ecc_event_engine = ENG_SCL1;
-      default:     ecc_event_engine = ENG_SCL;
+      LOADER_BP_CODE:   ecc_event_engine = ENG_BP;
+      LOADER_SCL1_CODE: ecc_event_engine = ENG_SCL1;
+      default:          ecc_event_engine = ENG_SCL;
     endcase
   end
   assign event_pulse         = cmd_event_pulse | err_event_pulse;
