@@ -102,8 +102,9 @@ R24   N = 512, K = 164, BP off, while the       Medium    Decode builds go befor
       UCI build wait in code construction:                committed at dispatch when a next-job   ``scl_latency_contended``
       the tables arrive 260 cycles after the              buffer is free, so its tables are       (``make scl-latency``);
       last LLR and the load waits 96 cycles               built during the fetch; the latency     ``codecon_uci``
-      for the port, so SCL takes about 1,370              is measured under that contention.      ``test_decode_before_uci``
-      cycles.
+      for the port, so SCL takes about 1,370              is measured under that contention.      ``test_decode_before_uci``;
+      cycles.                                                                                     ``bsched_scl2``
+                                                                                                  ``test_bp_off_commit_at_dispatch``
 R25   Both SCL engines disabled: queued BP      Medium    ``SCL_EN`` never holds two zeros; a     ``top_scl2`` ``write_zero``;
       misses keep their store slots, no fetch             write that would clear both bits        ``top_registers``;
       finds a slot, BP idles, the normal                  leaves SCL0 enabled.                    ``front_regs``
@@ -113,12 +114,13 @@ R26   Both SCL engines busy with full next-job  Low       None: SCL is then the 
       buffers and two BP misses queued: all               carrier-aggregation run reports how     ``top_occasion_ca_side``
       eight store slots are held and BP waits             often all eight slots are held.         (``make occasion-ca``)
       for an SCL start.
-R27   SCL0 has just started a long job and      Low       An idle engine is chosen first, then    ``top_scl2`` (every commit
-      SCL1 is nearly done, both next-job                  the engine whose current job started    checked against the rule,
-      buffers free: the oldest job goes to                earlier, then SCL0.                     cover point C41); every
-      SCL0 on the tie and finishes about 900                                                      top-level run (a tie given
-      cycles after the next one, whose record                                                     to SCL1 fails)
-      waits for it.
+R27   SCL0 has just started a long job and      Low       An idle engine is chosen first, then    ``top_scl2`` (commits that
+      SCL1 is nearly done, both next-job                  the engine whose current job started    no other event is near are
+      buffers free: the oldest job goes to                earlier, then SCL0.                     checked against the rule;
+      SCL0 on the tie and finishes about 900                                                      cover point C41); every
+      cycles after the next one, whose record                                                     top-level run (a tie given
+      waits for it.                                                                               to SCL1 fails); ``bsched_scl2``
+                                                                                                  ``test_choice_rule``
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)

@@ -156,7 +156,10 @@ code-construction request and BP handshakes, the store loader request of each en
 tell which engine ran a job, when the other one loaded and which table builds were
 requested. Every top-level run also reads the scheduler's ``scl_commit_pulse`` and
 ``scl_commit_kind``: a commit to an engine that ``SCL_EN`` does not enable, or a tie given to
-SCL1, fails the test, and T36 checks that every commit starts on its engine.
+SCL1, fails the test. T36 checks that every commit starts on its engine, and it checks each
+commit with no start, result, other commit or ``SCL_EN`` write within three cycles against
+the choice rule, from the engines' jobs as the probe sees them. The other commits are left
+out of that check, because the probe's stamps may lie a cycle off the scheduler's view.
 
 3. Cover points
 ===============
