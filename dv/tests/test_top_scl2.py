@@ -12,7 +12,7 @@ from engines import (BOTH, CODE, NAMES, ONLY, SCL0, SCL1, check_choices,
 from occasion import as_occasion, member, share_buffer
 from secded_code import CODE_W, column
 from tb import error_regs
-from tb.bp_setup import THRESHOLD_DB, bp_fields, chosen_registers
+from tb.bp_setup import bp_fields, chosen_registers
 from tb.defs import D
 from tb.engine_probes import EngineProbe
 from tb.env import TopTest, run
@@ -88,7 +88,7 @@ class BothEnginesBusy(Scl2Test):
     records that name it."""
 
     async def scenario(self):
-        fw, env, probe = self.fw, self.env, None
+        fw, env = self.fw, self.env
         await self.start()
         probe = self.probe
         await fw.submit(RING_HP, [self.long_dci(f"long DCI {n}") for n in range(8)]
