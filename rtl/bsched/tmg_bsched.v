@@ -89,6 +89,11 @@ module tmg_bsched (
   localparam integer STATUS_W = 8;
   localparam integer ENGINES = SCL_ENGINES;
 
+  // Output lanes
+  localparam [1:0] LANE_SCL0 = 2'd0;
+  localparam [1:0] LANE_SCL1 = 2'd1;
+  localparam [1:0] LANE_BP = 2'd2;
+
   // Commit kinds of scl_commit_kind
   localparam [1:0] COMMIT_ONLY = 2'd0;
   localparam [1:0] COMMIT_IDLE = 2'd1;
@@ -596,9 +601,7 @@ module tmg_bsched (
   // SCL engines
   // ===========================================================================
   // An SCL store error or expiry is retried once from memory and goes back to
-  // the SCL queue, so the retry can run on either engine. SCL0's result takes
-  // the output first. An engine result holds the output select for its cycle
-  // also when it is retried, so the abort inputs never reach that select.
+  // the SCL queue, so the retry can run on either engine.
   wire                        out_open;
   wire [         ENGINES-1:0] scl_offer;
   wire [         ENGINES-1:0] scl_expired;
@@ -611,9 +614,9 @@ module tmg_bsched (
   wire [   ENGINES*SLOTS-1:0] scl_commit_hot;
   wire [   ENGINES*SLOTS-1:0] scl_run_hot;
   wire [ENGINES*RESULT_W-1:0] scl_word;
+  reg  [                 2:0] out_pick;
 
-  assign scl_take[0] = scl_result[0] && out_open;
-  assign scl_take[1] = scl_result[1] && out_open && !scl_claim[0];
+  assign scl_take = scl_result & out_pick[ENGINES-1:0] & {ENGINES{out_open}};
 
   genvar engine;
   generate
@@ -733,9 +736,7 @@ module tmg_bsched (
   wire bp_result;
   wire bp_claim;
   wire bp_take;
-  wire scl_claim_any;
 
-  assign scl_claim_any = scl_claim != {ENGINES{1'b0}};
   assign bp_first_error = (bp_res_status == ST_ERR_ECC) && !retried_reg[bp_run_slot_reg];
   assign bp_abort_seen = aborted_reg[bp_run_slot_reg] || ring_aborting[bp_run_slot_reg];
   assign bp_retry = bp_res_valid && bp_run_valid_reg && bp_first_error && !bp_abort_seen;
@@ -743,7 +744,7 @@ module tmg_bsched (
                 && !bp_abort_seen;
   assign bp_claim = bp_res_valid && bp_run_valid_reg;
   assign bp_result = bp_claim && !bp_retry && !bp_miss;
-  assign bp_take = bp_result && out_open && !scl_claim_any;
+  assign bp_take = bp_result && out_open && out_pick[LANE_BP];
   assign bp_res_ready = rst_n && (bp_retry || bp_miss || bp_take);
 
   tmg_bsched_engine #(
@@ -788,11 +789,48 @@ module tmg_bsched (
   assign bp_job_scale = scale_reg[bp_commit_slot_reg];
 
   // ===========================================================================
+  // Output turn
+  // ===========================================================================
+  // The engines that offer a result take the output in turn, from the lane
+  // after the last one served, so a result waits behind at most one result of
+  // each other engine. A claim holds its turn also when it is a retry or a
+  // miss, so the abort inputs never reach the output select.
+  reg  [1:0] out_turn_reg;
+  wire [2:0] out_claim;
+
+  assign out_claim = {bp_claim, scl_claim};
+
+  always @(*) begin
+    case (out_turn_reg)
+      LANE_SCL1: begin
+        out_pick = out_claim[1] ? 3'b010 : out_claim[2] ? 3'b100 : out_claim[0] ? 3'b001 : 3'b000;
+      end
+      LANE_BP: begin
+        out_pick = out_claim[2] ? 3'b100 : out_claim[0] ? 3'b001 : out_claim[1] ? 3'b010 : 3'b000;
+      end
+      default: begin
+        out_pick = out_claim[0] ? 3'b001 : out_claim[1] ? 3'b010 : out_claim[2] ? 3'b100 : 3'b000;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_turn_reg <= LANE_SCL0;
+    end else if (out_pick[LANE_SCL0] && scl_res_ready[0]) begin
+      out_turn_reg <= LANE_SCL1;
+    end else if (out_pick[LANE_SCL1] && scl_res_ready[1]) begin
+      out_turn_reg <= LANE_BP;
+    end else if (out_pick[LANE_BP] && bp_res_ready) begin
+      out_turn_reg <= LANE_SCL0;
+    end
+  end
+
+  // ===========================================================================
   // Results
   // ===========================================================================
-  // SCL0's result goes first, then SCL1's, then BP's. Other results leave
-  // from the lowest slot whose job has ended and whose table build, if any,
-  // has finished. A job in rate recovery, or whose start is still offered,
+  // Engine results leave in their turn. Other results leave from the lowest
+  // slot whose job has ended and whose table build, if any, has finished. A job in rate recovery, or whose start is still offered,
   // holds its result until the done, so no LLR read of a reported job is
   // left in flight. An offer is never withdrawn, so an aborted job still
   // reads its buffer. BP_ITERS and BP_CLASS report the job's finished BP
@@ -836,7 +874,7 @@ module tmg_bsched (
 
   assign out_open = !res_valid_reg || res_ready;
   assign ended_slot = encode(ended_first);
-  assign ended_take = out_open && !scl_claim_any && !bp_claim && (ended_ready != {SLOTS{1'b0}});
+  assign ended_take = out_open && (out_claim == 3'b000) && (ended_ready != {SLOTS{1'b0}});
 
   // A BP result after the abort reports it, and so does a first store error,
   // which would otherwise be retried, and a miss, which would go on to SCL
@@ -882,11 +920,11 @@ module tmg_bsched (
   end
 
   always @(posedge clk) begin
-    if (out_open && scl_claim[0]) begin
+    if (out_open && out_pick[LANE_SCL0]) begin
       res_data_reg <= scl_word[0+:RESULT_W];
-    end else if (out_open && scl_claim[1]) begin
+    end else if (out_open && out_pick[LANE_SCL1]) begin
       res_data_reg <= scl_word[RESULT_W+:RESULT_W];
-    end else if (out_open && bp_claim) begin
+    end else if (out_open && out_pick[LANE_BP]) begin
       res_data_reg <= bp_word;
     end else if (out_open) begin
       res_data_reg <= ended_word;

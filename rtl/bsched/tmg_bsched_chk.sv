@@ -162,6 +162,9 @@ module tmg_bsched_chk (
   logic [  LANES-1:0] pick_expected;
   logic [        1:0] kind_expected;
   logic               cc_oldest;
+  logic [        2:0] engine_res_valid;
+  logic [        2:0] engine_res_ready;
+  logic [        1:0] passed_by        [       0:2];
 
   function automatic logic [2:0] index_of(input logic [7:0] one_hot);
     index_of = 3'd0;
@@ -203,6 +206,20 @@ module tmg_bsched_chk (
   assign offered = rr_start_valid ? (8'd1 << rr_start_slot) : 8'd0;
   assign cc_target = cc_req_payload[34:33];
   assign wanting = committed & ~requested;
+  assign engine_res_valid = {bp_res_valid, scl_res_valid};
+  assign engine_res_ready = {bp_res_ready, scl_res_ready};
+
+  // Results of other engines taken while an engine result waits with the
+  // output open
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 3; lane++) begin
+      if (!rst_n || !engine_res_valid[lane] || engine_res_ready[lane]) begin
+        passed_by[lane] <= '0;
+      end else if ((!res_valid || res_ready) && (passed_by[lane] != 2'd3)) begin
+        passed_by[lane] <= passed_by[lane] + 2'd1;
+      end
+    end
+  end
 
   // Slot of each job, read while the slot is owned
   always_ff @(posedge clk) begin
@@ -593,11 +610,6 @@ module tmg_bsched_chk (
       bp_job_fire |-> !(scl_busy[0] && (scl_slot[0] == bp_job_slot))
       && !(scl_busy[1] && (scl_slot[1] == bp_job_slot)));
 
-  // An offered BP result waits only for the output and for SCL results
-  a_bp_res_taken :
-  assert property (@(posedge clk)
-      bp_res_valid && (scl_res_valid == 2'b00) && (!res_valid || res_ready) |-> bp_res_ready);
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [JOB_PAYLOAD_W-1:0] job_payload;
     logic [RES_PAYLOAD_W-1:0] result_payload;
@@ -669,13 +681,18 @@ module tmg_bsched_chk (
         scl_wdog_pulse[lane] |-> scl_busy[lane] && !scl_expired[lane] && scl_abort_pulse[lane]);
   end
 
-  // An offered SCL result waits only for the output, SCL0 first
-  a_scl0_res_taken :
-  assert property (@(posedge clk) scl_res_valid[0] && (!res_valid || res_ready) |-> scl_res_ready[0]);
+  // Engine results take the output in turn: a result offered alone is taken
+  // when the output is open, and one that waits sees at most one result of
+  // each other engine taken in its place
+  for (genvar lane = 0; lane < 3; lane++) begin : g_out
+    a_res_taken_alone :
+    assert property (@(posedge clk)
+        engine_res_valid[lane] && ((engine_res_valid & ~(3'b001 << lane)) == 3'b000)
+        && (!res_valid || res_ready) |-> engine_res_ready[lane]);
 
-  a_scl1_res_taken :
-  assert property (@(posedge clk)
-      scl_res_valid[1] && !scl_res_valid[0] && (!res_valid || res_ready) |-> scl_res_ready[1]);
+    a_res_turn :
+    assert property (@(posedge clk) !engine_res_valid[lane] || (passed_by[lane] <= 2'd2));
+  end
 
   // ===========================================================================
   // SCL engine choice

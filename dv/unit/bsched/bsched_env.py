@@ -698,7 +698,7 @@ class Bench:
                     engine.aborted = True
                     engine.result_at = min(engine.result_at, cycle + self.rng.randint(1, 4))
 
-        # Engine results: SCL0 takes the output first, then SCL1, then BP
+        # Engine results
         for engine in self.scl_engines:
             if engine.result is not None and (value("scl_res_ready") >> engine.lane) & 1:
                 self.take_scl(engine, cycle)
