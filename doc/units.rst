@@ -229,6 +229,12 @@ The scheduler's ports are given in the following listing.
    input  [19:0]            wdog_scl           // shared limit, one counter per engine
    output [1:0]             scl_wdog_pulse
 
+Two internal wires of the scheduler serve the top-level cover points. ``scl_commit_pulse``
+[1:0] is high for one cycle in the lane of the engine that takes an SCL commit, and
+``scl_commit_kind`` [1:0], valid with it, is 0 when only one engine could take the job, 1 when
+an idle engine was chosen over a busy one, 2 when the engine whose job started earlier was
+chosen and 3 when a tie went to SCL0.
+
 6. tmg_ratercv
 ==============
 

@@ -25,10 +25,11 @@ module bsched_jobs #(
     input logic        rr_done_all_zero,
     input logic        cc_req_ready,
     input logic        cc_done_pulse,
-    input logic        scl_next_free,
-    input logic        scl_job_ready,
-    input logic        scl_res_valid,
-    input logic [ 1:0] scl_res_code,
+    input logic [ 1:0] scl_enable,
+    input logic [ 1:0] scl_next_free,
+    input logic [ 1:0] scl_job_ready,
+    input logic [ 1:0] scl_res_valid,
+    input logic [ 3:0] scl_res_code,
     input logic [19:0] wdog_scl,
     input logic        bp_next_free,
     input logic        bp_job_ready,
@@ -39,39 +40,47 @@ module bsched_jobs #(
   `include "tmg_defs.vh"
 
   localparam int AGE_W = 5;
+`ifdef PROOF_SLOTS3
+  localparam int PROOF_SLOTS = 3;
+`else
   localparam int PROOF_SLOTS = 2;
+`endif
+  localparam int LANES = 2;
+  // Cycles that an offered result can wait: three turns of the output, each
+  // after at most STALL_MAX stalled cycles
+  localparam int OUT_WAIT = 3 * (STALL_MAX + 1) + 1;
 
-  // The job runs on shared definitions built with two slots
+  // The job runs on shared definitions built with the slot count of its task
   if (SLOTS != PROOF_SLOTS) begin : g_slots_not_reduced
-    bsched_jobs_needs_two_slots u_unsupported ();
+    bsched_jobs_slot_count_differs u_unsupported ();
   end
 
   logic [SLOT_W-1:0] rr_done_slot;
 
   assign rr_done_slot = rr_done_index[SLOT_W-1:0];
 
-  logic                job_ready;
-  logic [   JOB_W-1:0] job_data;
-  logic                res_valid;
-  logic [RESULT_W-1:0] res_data;
-  logic                rr_start_valid;
-  logic [  SLOT_W-1:0] rr_start_slot;
-  logic                rr_done_ready;
-  logic                cc_req_valid;
-  logic [         1:0] cc_req_target;
-  logic                scl_next_discard_pulse;
-  logic                scl_job_valid;
-  logic [  SLOT_W-1:0] scl_job_slot;
-  logic                scl_res_ready;
-  logic [         7:0] scl_res_status;
-  logic                scl_abort_pulse;
-  logic                scl_wdog_pulse;
-  logic                bp_next_discard_pulse;
-  logic                bp_job_valid;
-  logic [  SLOT_W-1:0] bp_job_slot;
-  logic                bp_res_ready;
-  logic [         7:0] bp_res_status;
-  logic                bp_abort_pulse;
+  logic                    job_ready;
+  logic [       JOB_W-1:0] job_data;
+  logic                    res_valid;
+  logic [    RESULT_W-1:0] res_data;
+  logic                    rr_start_valid;
+  logic [      SLOT_W-1:0] rr_start_slot;
+  logic                    rr_done_ready;
+  logic                    cc_req_valid;
+  logic [             1:0] cc_req_target;
+  logic [       LANES-1:0] scl_next_discard_pulse;
+  logic [       LANES-1:0] scl_job_valid;
+  logic [LANES*SLOT_W-1:0] scl_job_slot;
+  logic [       LANES-1:0] scl_res_ready;
+  logic [     LANES*8-1:0] scl_res_status;
+  logic [       LANES-1:0] scl_abort_pulse;
+  logic [       LANES-1:0] scl_wdog_pulse;
+  logic                    bp_next_discard_pulse;
+  logic                    bp_job_valid;
+  logic [      SLOT_W-1:0] bp_job_slot;
+  logic                    bp_res_ready;
+  logic [             7:0] bp_res_status;
+  logic                    bp_abort_pulse;
 
   // Engine status codes that the engines return
   function automatic logic [7:0] status_of(logic [1:0] code);
@@ -83,7 +92,7 @@ module bsched_jobs #(
     endcase
   endfunction
 
-  assign scl_res_status = status_of(scl_res_code);
+  assign scl_res_status = {status_of(scl_res_code[3:2]), status_of(scl_res_code[1:0])};
   assign bp_res_status  = status_of(bp_res_code);
 
   always_comb begin
@@ -128,6 +137,7 @@ module bsched_jobs #(
       .cc_req_k              (),
       .cc_req_e              (),
       .cc_done_pulse         (cc_done_pulse),
+      .scl_enable            (scl_enable),
       .scl_next_free         (scl_next_free),
       .scl_next_discard_pulse(scl_next_discard_pulse),
       .scl_job_valid         (scl_job_valid),
@@ -142,8 +152,8 @@ module bsched_jobs #(
       .scl_res_valid         (scl_res_valid),
       .scl_res_ready         (scl_res_ready),
       .scl_res_status        (scl_res_status),
-      .scl_res_found         (1'b1),
-      .scl_res_rnti_idx      (2'd0),
+      .scl_res_found         (2'b11),
+      .scl_res_rnti_idx      ('0),
       .scl_res_metric        ('0),
       .scl_res_payload       ('0),
       .scl_abort_pulse       (scl_abort_pulse),
@@ -193,8 +203,8 @@ module bsched_jobs #(
   logic                   res_fire;
   logic                   rr_start_fire;
   logic                   cc_fire;
-  logic                   scl_job_fire;
-  logic                   scl_res_fire;
+  logic [LANES-1:0]       scl_job_fire;
+  logic [LANES-1:0]       scl_res_fire;
   logic                   bp_job_fire;
   logic                   bp_res_fire;
   logic                   res_ring;
@@ -202,19 +212,19 @@ module bsched_jobs #(
   logic [      1:0][15:0] outstanding;
   logic [SLOTS-1:0]       fetching;
   logic                   cc_open;
-  logic                   scl_busy;
+  logic [LANES-1:0]       scl_busy;
   logic                   bp_busy;
-  logic [AGE_W-1:0]       scl_age;
+  logic [AGE_W-1:0]       scl_age        [LANES];
   logic [AGE_W-1:0]       bp_age;
-  logic                   scl_offered;
-  logic                   scl_abort_sent;
-  logic [AGE_W-1:0]       scl_abort_age;
+  logic [LANES-1:0]       scl_offered;
+  logic [LANES-1:0]       scl_abort_sent;
+  logic [AGE_W-1:0]       scl_abort_age  [LANES];
   logic [AGE_W-1:0]       stall;
   logic                   job_valid_last;
   logic                   job_ready_last;
   logic [      5:0]       job_last;
-  logic                   scl_hold;
-  logic [      1:0]       scl_code_last;
+  logic [LANES-1:0]       scl_hold;
+  logic [      3:0]       scl_code_last;
   logic                   bp_hold;
   logic [      1:0]       bp_code_last;
 
@@ -222,8 +232,8 @@ module bsched_jobs #(
   assign res_fire      = res_valid && res_ready;
   assign rr_start_fire = rr_start_valid && rr_start_ready;
   assign cc_fire       = cc_req_valid && cc_req_ready;
-  assign scl_job_fire  = scl_job_valid && scl_job_ready;
-  assign scl_res_fire  = scl_res_valid && scl_res_ready;
+  assign scl_job_fire  = scl_job_valid & scl_job_ready;
+  assign scl_res_fire  = scl_res_valid & scl_res_ready;
   assign bp_job_fire   = bp_job_valid && bp_job_ready;
   assign bp_res_fire   = bp_res_valid && bp_res_ready;
   assign res_ring      = res_data[Q_RING_LSB];
@@ -233,7 +243,7 @@ module bsched_jobs #(
     job_valid_last <= job_valid && !first;
     job_ready_last <= job_ready;
     job_last       <= {job_bp_en, job_rob, job_ring};
-    scl_hold       <= scl_res_valid && !scl_res_ready && !first;
+    scl_hold       <= scl_res_valid & ~scl_res_ready & {LANES{!first}};
     scl_code_last  <= scl_res_code;
     bp_hold        <= bp_res_valid && !bp_res_ready && !first;
     bp_code_last   <= bp_res_code;
@@ -241,14 +251,16 @@ module bsched_jobs #(
       outstanding    <= '0;
       fetching       <= '0;
       cc_open        <= 1'b0;
-      scl_busy       <= 1'b0;
+      scl_busy       <= '0;
       bp_busy        <= 1'b0;
-      scl_age        <= '0;
       bp_age         <= '0;
-      scl_offered    <= 1'b0;
-      scl_abort_sent <= 1'b0;
-      scl_abort_age  <= '0;
+      scl_offered    <= '0;
+      scl_abort_sent <= '0;
       stall          <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        scl_age[lane]       <= '0;
+        scl_abort_age[lane] <= '0;
+      end
     end else begin
       if (res_fire) outstanding[res_ring][res_rob] <= 1'b0;
       if (job_fire) outstanding[job_ring][job_rob] <= 1'b1;
@@ -258,21 +270,23 @@ module bsched_jobs #(
       if (cc_done_pulse) cc_open <= 1'b0;
       stall <= (res_valid && !res_ready) ? stall + 1'b1 : '0;
 
-      // SCL run: age counts from the cycle after the engine takes the job
-      if (scl_job_fire) begin
-        scl_busy       <= 1'b1;
-        scl_age        <= '0;
-        scl_offered    <= 1'b0;
-        scl_abort_sent <= 1'b0;
-      end else if (scl_res_fire) begin
-        scl_busy <= 1'b0;
-      end else if (scl_busy) begin
-        if (scl_age != '1) scl_age <= scl_age + 1'b1;
-        if (scl_res_valid) scl_offered <= 1'b1;
-        if (scl_abort_pulse) scl_abort_sent <= 1'b1;
+      // SCL runs: age counts from the cycle after the engine takes the job
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (scl_job_fire[lane]) begin
+          scl_busy[lane]       <= 1'b1;
+          scl_age[lane]        <= '0;
+          scl_offered[lane]    <= 1'b0;
+          scl_abort_sent[lane] <= 1'b0;
+        end else if (scl_res_fire[lane]) begin
+          scl_busy[lane] <= 1'b0;
+        end else if (scl_busy[lane]) begin
+          if (scl_age[lane] != '1) scl_age[lane] <= scl_age[lane] + 1'b1;
+          if (scl_res_valid[lane]) scl_offered[lane] <= 1'b1;
+          if (scl_abort_pulse[lane]) scl_abort_sent[lane] <= 1'b1;
+        end
+        if (scl_abort_pulse[lane]) scl_abort_age[lane] <= '0;
+        else if (scl_abort_age[lane] != '1) scl_abort_age[lane] <= scl_abort_age[lane] + 1'b1;
       end
-      if (scl_abort_pulse) scl_abort_age <= '0;
-      else if (scl_abort_age != '1) scl_abort_age <= scl_abort_age + 1'b1;
 
       if (bp_job_fire) begin
         bp_busy <= 1'b1;
@@ -294,6 +308,7 @@ module bsched_jobs #(
   // took, holds its result until taken, answers within ABORT_REPLY cycles of
   // an abort pulse, and BP within BP_REPLY cycles of the start (its own
   // watchdog). The output is stalled for at most STALL_MAX cycles in a row.
+  // The SCL enables are free in every cycle, two zeros included.
   always @* begin
     if (!first && rst_n) begin
       if (job_valid_last && !job_ready_last) begin
@@ -304,14 +319,17 @@ module bsched_jobs #(
         assume (!outstanding[job_ring][job_rob] ||
                 (res_fire && res_ring == job_ring && res_rob == job_rob));
       end
-      assume (rr_done_index == 3'(rr_done_slot));
+      assume (rr_done_index == 3'(rr_done_slot) && rr_done_index < 3'(SLOTS));
       if (rr_done_valid) assume (fetching[rr_done_slot]);
       if (cc_done_pulse) assume (cc_open);
       assume (wdog_scl <= 20'(WDOG_MAX));
-      if (scl_res_valid) assume (scl_busy && !scl_job_fire);
-      if (scl_hold) assume (scl_res_valid && scl_res_code == scl_code_last);
-      if (scl_busy && scl_abort_sent && scl_abort_age >= AGE_W'(ABORT_REPLY))
-        assume (scl_res_valid);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (scl_res_valid[lane]) assume (scl_busy[lane] && !scl_job_fire[lane]);
+        if (scl_hold[lane])
+          assume (scl_res_valid[lane] && scl_res_code[2*lane+:2] == scl_code_last[2*lane+:2]);
+        if (scl_busy[lane] && scl_abort_sent[lane] && scl_abort_age[lane] >= AGE_W'(ABORT_REPLY))
+          assume (scl_res_valid[lane]);
+      end
       if (bp_res_valid) assume (bp_busy && !bp_job_fire);
       if (bp_hold) assume (bp_res_valid && bp_res_code == bp_code_last);
       if (bp_busy && bp_age >= AGE_W'(BP_REPLY)) assume (bp_res_valid);
@@ -329,7 +347,8 @@ module bsched_jobs #(
   always @* begin
     if (!first) begin
       assume (res_ready && rr_start_ready && cc_req_ready);
-      assume (scl_next_free && bp_next_free && scl_job_ready && bp_job_ready);
+      assume (bp_next_free && bp_job_ready);
+      assume (scl_next_free == 2'b11 && scl_job_ready == 2'b11);
     end
   end
 `endif
@@ -363,6 +382,50 @@ module bsched_jobs #(
   end
 
   // ===========================================================================
+  // Commit shadow
+  // ===========================================================================
+  // An SCL engine holds a commit from its commit pulse until it takes the job
+  // or discards the tables, and its next set stays closed for the cycle after
+  // either
+  logic [LANES-1:0] committed;
+  logic [LANES-1:0] guard;
+  logic [LANES-1:0] enable_used;
+  logic [LANES-1:0] able;
+  logic [LANES-1:0] pick_expected;
+  logic [      1:0] kind_expected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+      guard     <= '0;
+    end else begin
+      guard     <= scl_job_fire | scl_next_discard_pulse;
+      committed <= (committed | dut.scl_commit_pulse) & ~(scl_job_fire | scl_next_discard_pulse);
+    end
+  end
+
+  always_comb begin
+    enable_used   = (scl_enable == 2'b00) ? 2'b01 : scl_enable;
+    able          = enable_used & scl_next_free & ~committed & ~guard;
+    pick_expected = 2'b00;
+    kind_expected = 2'd0;
+    if (able == 2'b01 || able == 2'b10) begin
+      pick_expected = able;
+    end else if (able == 2'b11) begin
+      if (scl_busy[0] != scl_busy[1]) begin
+        pick_expected = scl_busy[0] ? 2'b10 : 2'b01;
+        kind_expected = 2'd1;
+      end else if (!scl_busy[0] || scl_age[0] == scl_age[1]) begin
+        pick_expected = 2'b01;
+        kind_expected = 2'd3;
+      end else begin
+        pick_expected = (scl_age[1] > scl_age[0]) ? 2'b10 : 2'b01;
+        kind_expected = 2'd2;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   logic [1:0][15:0] held;
@@ -391,22 +454,68 @@ module bsched_jobs #(
       a_job_not_lost : assert (!job_lost);
       a_release_reported : assert (!released_early);
 
-      // SCL watchdog: the abort by a + WDOG_SCL + 2, and never before
-      a_scl_wdog_due :
-      assert (!(scl_busy && scl_age == AGE_W'(wdog_scl) + 1 && !scl_offered &&
-                                 !scl_abort_sent) || scl_abort_pulse);
-      a_scl_wdog_late :
-      assert (!scl_wdog_pulse || (scl_age == AGE_W'(wdog_scl) + 1 && !scl_offered));
 
-      // An offered engine result waits only for the output
-      a_scl_res_taken : assert (!(scl_res_valid && (!res_valid || res_ready)) || scl_res_ready);
-      a_bp_res_taken :
-      assert (!(bp_res_valid && !scl_res_valid && (!res_valid || res_ready)) || bp_res_ready);
+      // A commit goes to an enabled engine whose next set is free, by the
+      // choice rule, and an engine that can take the head job takes it
+      a_commit_enabled_free : assert ((dut.scl_commit_pulse & ~able) == 2'b00);
+      a_commit_rule :
+      assert (dut.scl_commit_pulse == 2'b00 ||
+              (dut.scl_commit_pulse == pick_expected && dut.scl_commit_kind == kind_expected));
+      a_commit_when_able :
+      assert (dut.commit_choice == '0 || able == 2'b00 || dut.scl_commit_pulse != 2'b00);
 
-      // Each engine is released within its watchdog bound
-      a_scl_released :
-      assert (!scl_busy || scl_age <= AGE_W'(wdog_scl) + AGE_W'(ABORT_REPLY + STALL_MAX + 2));
-      a_bp_released : assert (!bp_busy || bp_age <= AGE_W'(BP_REPLY + STALL_MAX + 2));
+      // BP is released within its watchdog bound, behind at most one result
+      // of each SCL engine
+      a_bp_released : assert (!bp_busy || bp_age <= AGE_W'(BP_REPLY + OUT_WAIT));
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    always @(posedge clk) begin
+      if (rst_n && !first) begin
+        // SCL watchdog: the abort by a + WDOG_SCL + 2, and never before
+        a_scl_wdog_due :
+        assert (!(scl_busy[lane] && scl_age[lane] == AGE_W'(wdog_scl) + 1 && !scl_offered[lane] &&
+                  !scl_abort_sent[lane]) || scl_abort_pulse[lane]);
+        a_scl_wdog_late :
+        assert (!scl_wdog_pulse[lane] ||
+                (scl_age[lane] == AGE_W'(wdog_scl) + 1 && !scl_offered[lane]));
+
+        // Each SCL engine is released within its watchdog bound, behind at
+        // most one result of each other engine
+        a_scl_released :
+        assert (!scl_busy[lane] ||
+                scl_age[lane] <= AGE_W'(wdog_scl) + AGE_W'(ABORT_REPLY + OUT_WAIT));
+      end
+    end
+  end
+
+  // Engine results take the output in turn: a result offered alone is taken
+  // when the output is open, and one that waits sees at most one result of
+  // each other engine taken in its place
+  logic [2:0]      engine_res_valid;
+  logic [2:0]      engine_res_ready;
+  logic [2:0][1:0] passed_by;
+
+  assign engine_res_valid = {bp_res_valid, scl_res_valid};
+  assign engine_res_ready = {bp_res_ready, scl_res_ready};
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 3; lane++) begin
+      if (!rst_n || !engine_res_valid[lane] || engine_res_ready[lane]) passed_by[lane] <= '0;
+      else if ((!res_valid || res_ready) && passed_by[lane] != 2'd3)
+        passed_by[lane] <= passed_by[lane] + 2'd1;
+    end
+  end
+
+  for (genvar lane = 0; lane < 3; lane++) begin : g_out
+    always @(posedge clk) begin
+      if (rst_n && !first) begin
+        a_res_taken_alone :
+        assert (!(engine_res_valid[lane] && (engine_res_valid & ~(3'b001 << lane)) == 3'b000 &&
+                  (!res_valid || res_ready)) || engine_res_ready[lane]);
+        a_res_turn : assert (!engine_res_valid[lane] || passed_by[lane] <= 2'd2);
+      end
     end
   end
 
@@ -443,6 +552,77 @@ module bsched_jobs #(
     end
   end
 
+  // Engine state by name: SCL0, SCL1 and BP
+  logic [2:0]             commit_valid_of;
+  logic [2:0]             job_valid_of;
+  logic [2:0]             built_of;
+  logic [2:0]             cc_sent_of;
+  logic [2:0]             run_valid_of;
+  logic [2:0][SLOT_W-1:0] commit_slot_of;
+  logic [2:0][SLOT_W-1:0] run_slot_of;
+  logic [2:0][       1:0] target_of;
+  logic [2:0]             building;
+
+  always_comb begin
+    commit_valid_of = {
+      dut.u_bp.commit_valid, dut.g_scl[1].u_engine.commit_valid, dut.g_scl[0].u_engine.commit_valid
+    };
+    job_valid_of = {
+      dut.u_bp.job_valid, dut.g_scl[1].u_engine.job_valid, dut.g_scl[0].u_engine.job_valid
+    };
+    built_of = {
+      dut.u_bp.built_reg, dut.g_scl[1].u_engine.built_reg, dut.g_scl[0].u_engine.built_reg
+    };
+    cc_sent_of = {
+      dut.u_bp.cc_sent_reg, dut.g_scl[1].u_engine.cc_sent_reg, dut.g_scl[0].u_engine.cc_sent_reg
+    };
+    run_valid_of = {
+      dut.u_bp.run_valid, dut.g_scl[1].u_engine.run_valid, dut.g_scl[0].u_engine.run_valid
+    };
+    commit_slot_of = {
+      dut.u_bp.commit_slot, dut.g_scl[1].u_engine.commit_slot, dut.g_scl[0].u_engine.commit_slot
+    };
+    run_slot_of = {
+      dut.u_bp.run_slot, dut.g_scl[1].u_engine.run_slot, dut.g_scl[0].u_engine.run_slot
+    };
+    target_of = {CC_TARGET_BP, CC_TARGET_SCL1, CC_TARGET_SCL};
+    building = commit_valid_of & cc_sent_of & ~built_of;
+  end
+
+  // Every slot index held with its valid names a slot of the build
+  logic slots_in_range;
+
+  always_comb begin
+    slots_in_range = !dut.dispatch_valid_reg || dut.dispatch_slot_reg <= SLOT_W'(SLOTS - 1);
+    for (int engine = 0; engine < 3; engine++) begin
+      if (commit_valid_of[engine] && commit_slot_of[engine] > SLOT_W'(SLOTS - 1))
+        slots_in_range = 1'b0;
+      if (run_valid_of[engine] && run_slot_of[engine] > SLOT_W'(SLOTS - 1)) slots_in_range = 1'b0;
+    end
+  end
+
+  // The age order of the busy slots is their allocation order, a strict
+  // total order
+  logic age_order;
+
+  always_comb begin
+    age_order = 1'b1;
+    for (int first = 0; first < SLOTS; first++) begin
+      for (int second = 0; second < SLOTS; second++) begin
+        if (first != second && owned[first] && owned[second]) begin
+          if (dut.u_queue.older_reg[first][second] == dut.u_queue.older_reg[second][first])
+            age_order = 1'b0;
+          for (int third = 0; third < SLOTS; third++) begin
+            if (third != first && third != second && owned[third] &&
+                dut.u_queue.older_reg[first][second] && dut.u_queue.older_reg[second][third] &&
+                !dut.u_queue.older_reg[first][third])
+              age_order = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Each slot is in at most one place: the rate recovery offer, its queue,
   // one engine's commit, or one engine's run
   logic places_apart;
@@ -455,54 +635,42 @@ module bsched_jobs #(
       automatic
       logic
       at_dispatch = dut.dispatch_valid_reg && dut.dispatch_slot_reg == SLOT_W'(slot);
-      automatic
-      logic
-      at_scl_commit = dut.u_scl.commit_valid && dut.commit_slot_reg == SLOT_W'(slot);
-      automatic
-      logic
-      at_bp_commit = dut.u_bp.commit_valid && dut.bp_commit_slot_reg == SLOT_W'(slot);
-      automatic logic at_scl_run = dut.run_valid_reg && dut.run_slot_reg == SLOT_W'(slot);
-      automatic logic at_bp_run = dut.bp_run_valid_reg && dut.bp_run_slot_reg == SLOT_W'(slot);
       automatic logic at_queue = owned[slot] && dut.queued_reg[slot];
-      if (3'(at_dispatch) + 3'(at_scl_commit) + 3'(at_bp_commit) + 3'(at_scl_run) + 3'(at_bp_run) +
-          3'(at_queue) > 3'd1)
+      automatic logic [2:0] at_commit;
+      automatic logic [2:0] at_run;
+      for (int engine = 0; engine < 3; engine++) begin
+        at_commit[engine] = commit_valid_of[engine] && commit_slot_of[engine] == SLOT_W'(slot);
+        at_run[engine]    = run_valid_of[engine] && run_slot_of[engine] == SLOT_W'(slot);
+      end
+      if (3'(at_dispatch) + 3'(at_queue) + 3'($countones(
+              at_commit
+          )) + 3'($countones(
+              at_run
+          )) > 3'd1)
         places_apart = 1'b0;
-      if ((at_dispatch || at_scl_commit || at_bp_commit || at_scl_run || at_bp_run) &&
-          (!owned[slot] || dut.sent_reg[slot]))
+      if ((at_dispatch || at_commit != '0 || at_run != '0) && (!owned[slot] || dut.sent_reg[slot]))
         places_owned = 1'b0;
       if (at_dispatch && (dut.fetch_reg[slot] || !(dut.dispatch_reg[slot] || dut.ended_reg[slot])))
         places_owned = 1'b0;
       if (owned[slot] && dut.queued_reg[slot] && dut.dispatch_reg[slot]) places_owned = 1'b0;
-      if ((at_scl_commit || at_bp_commit || at_scl_run || at_bp_run) && dut.dispatch_reg[slot])
+      if ((at_commit != '0 || at_run != '0) && dut.dispatch_reg[slot]) places_owned = 1'b0;
+      if ((at_run != '0 || (job_valid_of & at_commit) != '0) && dut.fetch_reg[slot])
+        places_owned = 1'b0;
+      if ((at_run != '0 || (job_valid_of & at_commit) != '0) && dut.ended_reg[slot])
         places_owned = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && !first) begin
-      s_scl_offer_built :
-      assert (!dut.u_scl.job_valid ||
-                                  (dut.u_scl.commit_valid && dut.u_scl.built_reg && dut.u_scl.cc_sent_reg));
-      s_bp_offer_built :
-      assert (!dut.u_bp.job_valid ||
-                                 (dut.u_bp.commit_valid && dut.u_bp.built_reg && dut.u_bp.cc_sent_reg));
-      s_scl_built_sent : assert (!dut.u_scl.built_reg || dut.u_scl.cc_sent_reg);
-      s_bp_built_sent : assert (!dut.u_bp.built_reg || dut.u_bp.cc_sent_reg);
+      s_slots_in_range : assert (slots_in_range);
+      s_age_order : assert (age_order);
+      s_offer_built : assert ((job_valid_of & ~(commit_valid_of & built_of & cc_sent_of)) == '0);
+      s_built_sent : assert ((built_of & ~cc_sent_of) == '0);
       s_cc_open : assert (!cc_open || (dut.cc_busy_reg && !dut.cc_valid_reg));
       s_cc_valid : assert (!dut.cc_valid_reg || (dut.cc_busy_reg && !cc_open));
-      s_cc_owner :
-      assert (dut.cc_busy_reg == (dut.cc_owner_bp_reg ?
-          (dut.u_bp.commit_valid && dut.u_bp.cc_sent_reg && !dut.u_bp.built_reg) :
-          (dut.u_scl.commit_valid && dut.u_scl.cc_sent_reg && !dut.u_scl.built_reg)));
-      s_cc_scl_waits :
-      assert (!(dut.u_scl.commit_valid && dut.u_scl.cc_sent_reg && !dut.u_scl.built_reg) ||
-                               (dut.cc_busy_reg && !dut.cc_owner_bp_reg));
-      s_cc_bp_waits :
-      assert (!(dut.u_bp.commit_valid && dut.u_bp.cc_sent_reg && !dut.u_bp.built_reg) ||
-                              (dut.cc_busy_reg && dut.cc_owner_bp_reg));
-      s_cc_one :
-      assert (!(dut.u_bp.commit_valid && dut.u_bp.cc_sent_reg && !dut.u_bp.built_reg &&
-                           dut.u_scl.commit_valid && dut.u_scl.cc_sent_reg && !dut.u_scl.built_reg));
+      s_cc_building : assert ($countones(building) <= 1);
+      s_cc_busy : assert (dut.cc_busy_reg == (building != '0));
       s_places_apart : assert (places_apart);
       s_places_owned : assert (places_owned);
       s_owned : assert (owned == dut.busy_reg);
@@ -510,39 +678,39 @@ module bsched_jobs #(
       s_unsent_outstanding : assert (unsent_outstanding);
       s_sent_at_output : assert (sent_at_output);
       s_output_outstanding : assert (!res_valid || outstanding[res_ring][res_rob]);
-      s_scl_run : assert (scl_busy == dut.run_valid_reg);
-      s_bp_run : assert (bp_busy == dut.bp_run_valid_reg);
-      s_scl_run_slot :
-      assert (!scl_busy || (owned[dut.run_slot_reg] && !dut.sent_reg[dut.run_slot_reg] &&
-                                             !dut.ended_reg[dut.run_slot_reg]));
-      s_bp_run_slot :
-      assert (!bp_busy || (owned[dut.bp_run_slot_reg] &&
-                                           !dut.sent_reg[dut.bp_run_slot_reg] &&
-                                           !dut.ended_reg[dut.bp_run_slot_reg]));
-      s_runs_apart : assert (!(scl_busy && bp_busy && dut.run_slot_reg == dut.bp_run_slot_reg));
+      s_scl_run : assert (scl_busy == run_valid_of[1:0]);
+      s_bp_run : assert (bp_busy == run_valid_of[2]);
+      s_committed : assert (committed == commit_valid_of[1:0]);
+      s_guard :
+      assert (guard == {dut.g_scl[1].u_engine.swap_guard_reg, dut.g_scl[0].u_engine.swap_guard_reg});
       s_fetching :
       assert (fetching == dut.fetch_reg && (fetching & ~owned) == '0 &&
-                           (fetching & dut.filled_reg) == '0 && (fetching & dut.dispatch_reg) == '0);
-      s_scl_offer :
-      assert (!dut.offer_reg || (owned[dut.commit_slot_reg] &&
-                                               !dut.sent_reg[dut.commit_slot_reg] &&
-                                               !dut.ended_reg[dut.commit_slot_reg] &&
-                                               !dut.fetch_reg[dut.commit_slot_reg]));
-      s_bp_offer :
-      assert (!dut.bp_offer_reg || (owned[dut.bp_commit_slot_reg] &&
-                                                 !dut.sent_reg[dut.bp_commit_slot_reg] &&
-                                                 !dut.ended_reg[dut.bp_commit_slot_reg] &&
-                                                 !dut.fetch_reg[dut.bp_commit_slot_reg]));
-      s_scl_run_idle : assert (!scl_busy || !dut.fetch_reg[dut.run_slot_reg]);
-      s_bp_run_idle : assert (!bp_busy || !dut.fetch_reg[dut.bp_run_slot_reg]);
-      s_engines_apart :
-      assert (!(dut.offer_reg && bp_busy && dut.commit_slot_reg == dut.bp_run_slot_reg) &&
-                                !(dut.bp_offer_reg && scl_busy && dut.bp_commit_slot_reg == dut.run_slot_reg) &&
-                                !(dut.offer_reg && dut.bp_offer_reg &&
-                                  dut.commit_slot_reg == dut.bp_commit_slot_reg));
-      s_scl_age : assert (!scl_busy || (dut.u_scl.cycles_reg == 20'(scl_age) && scl_age != '1));
-      s_scl_abort_sent :
-      assert (!scl_busy || dut.u_scl.abort_sent_reg == (scl_abort_sent || scl_abort_pulse));
+              (fetching & dut.filled_reg) == '0 && (fetching & dut.dispatch_reg) == '0);
+      s_start_order :
+      assert (!(scl_busy == 2'b11) ||
+              (dut.start_tie_reg == (scl_age[0] == scl_age[1]) &&
+               dut.scl1_first_reg == (scl_age[1] > scl_age[0])));
+    end
+  end
+
+  for (genvar engine = 0; engine < 3; engine++) begin : g_engine
+    always @(posedge clk) begin
+      if (rst_n && !first) begin
+        s_cc_owner : assert (!building[engine] || dut.cc_owner_reg == target_of[engine]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_scl_lane
+    always @(posedge clk) begin
+      if (rst_n && !first) begin
+        s_scl_age :
+        assert (!scl_busy[lane] ||
+                (dut.g_scl[lane].u_engine.cycles_reg == 20'(scl_age[lane]) && scl_age[lane] != '1));
+        s_scl_abort_sent :
+        assert (!scl_busy[lane] || dut.g_scl[lane].u_engine.abort_sent_reg ==
+                (scl_abort_sent[lane] || scl_abort_pulse[lane]));
+      end
     end
   end
 
@@ -569,6 +737,8 @@ module bsched_jobs #(
       c_bp_result : cover (res_fire && res_engine == ENG_BP && res_status == ST_OK);
       c_scl_after_miss :
       cover (res_fire && res_engine == ENG_SCL && res_data[Q_BP_CLASS_LSB+:3] == BPC_RESOLVED);
+      c_scl1_result : cover (res_fire && res_engine == ENG_SCL1 && res_status == ST_OK);
+      c_both_scl_busy : cover (scl_busy == 2'b11);
       c_retry : cover (res_fire && res_data[Q_RETRIED_LSB] && res_status == ST_OK);
       c_abort_engine : cover (res_fire && res_engine != ENG_NONE && res_status == ST_ABORTED);
       c_abort_queued : cover (res_fire && res_engine == ENG_NONE && res_status == ST_ABORTED);
