@@ -272,7 +272,10 @@ module tmg_bsched (
   // ===========================================================================
   // A job waits in one queue at a time: dispatch to rate recovery, then the
   // queue of its ring for BP or for SCL. Both SCL engines take from the
-  // same two SCL queues.
+  // same two SCL queues. The queues leave the abort inputs out, to keep them
+  // off the commit and priority paths. A job can then be committed in the
+  // first cycle of an abort, which the commit's cancel handles like any
+  // abort after a commit, and from the next cycle the job has ended.
   reg  [SLOTS-1:0] queue_ready;
   reg  [SLOTS-1:0] dispatch_ready;
   wire [SLOTS-1:0] dispatch_oldest;
@@ -316,7 +319,7 @@ module tmg_bsched (
     if (dispatch_valid_reg) begin
       dispatch_ready[dispatch_slot_reg] = 1'b0;
     end
-    queue_ready = busy_reg & queued_reg & ~ended_reg & ~ring_aborting;
+    queue_ready = busy_reg & queued_reg & ~ended_reg;
     hp_ready = queue_ready & ~to_bp_reg & hp_mask;
     np_ready = queue_ready & ~to_bp_reg & ~hp_mask;
     bp_hp_ready = queue_ready & to_bp_reg & hp_mask;
@@ -837,6 +840,7 @@ module tmg_bsched (
   // pass, if any.
   reg                        res_valid_reg;
   reg  [       RESULT_W-1:0] res_data_reg;
+  reg  [       RESULT_W-1:0] res_data_next;
   reg  [          SLOTS-1:0] ended_ready;
   reg  [          SLOTS-1:0] ended_first;
   wire [         SLOT_W-1:0] ended_slot;
@@ -919,15 +923,17 @@ module tmg_bsched (
     end
   end
 
+  // The pick is one-hot, so the word is an AND-OR of the four sources
+  always @(*) begin
+    res_data_next = ({RESULT_W{out_pick[LANE_SCL0]}} & scl_word[0+:RESULT_W])
+                  | ({RESULT_W{out_pick[LANE_SCL1]}} & scl_word[RESULT_W+:RESULT_W])
+                  | ({RESULT_W{out_pick[LANE_BP]}} & bp_word)
+                  | ({RESULT_W{out_claim == 3'b000}} & ended_word);
+  end
+
   always @(posedge clk) begin
-    if (out_open && out_pick[LANE_SCL0]) begin
-      res_data_reg <= scl_word[0+:RESULT_W];
-    end else if (out_open && out_pick[LANE_SCL1]) begin
-      res_data_reg <= scl_word[RESULT_W+:RESULT_W];
-    end else if (out_open && out_pick[LANE_BP]) begin
-      res_data_reg <= bp_word;
-    end else if (out_open) begin
-      res_data_reg <= ended_word;
+    if (out_open) begin
+      res_data_reg <= res_data_next;
     end
   end
 

@@ -245,15 +245,19 @@ async def test_abort_bp(dut):
             for step in job.passes:
                 step.rr_cycles = 5
                 step.bp_cycles = 60
-                step.scl_cycles = 400
+                step.scl_cycles = 1500
             bench.add(job)
 
         # a job in BP while another waits for SCL after its miss, queued or
-        # committed to an engine
+        # committed to an SCL engine that runs another job
+        def waits_for_scl(job):
+            if job.stage != "scl" or job.scl_starts or job.natural is not None:
+                return False
+            holders = [engine for engine in bench.scl_engines if engine.committed_job is job]
+            return job.in_queue or (holders and holders[0].job is not None)
+
         def ready():
-            queued = [job for job in jobs if job.stage == "scl" and job.scl_starts == 0
-                      and job.natural is None]
-            return bench.bp.job in jobs and queued
+            return bench.bp.job in jobs and any(waits_for_scl(job) for job in jobs)
         while not ready():
             await bench.step()
         for _ in range(rng.randint(0, 5)):
