@@ -41,13 +41,14 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test test-long model-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-long model-test header-test scl-latency occasion bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
-	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "header-test the register header against the specification and shared definitions"
+	@echo "test        model-test, header-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
 	@echo "test-long   the runs tagged long (dv/runs/README.rst), without the gate-level run"
 	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level"
 	@echo "occasion    48-candidate occasion cycles at the top level (target 61,440)"
@@ -96,7 +97,11 @@ elab-%: $(LINT)/%.f
 model-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
-test: model-test
+# The register header against the specification and the shared definitions
+header-test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/header
+
+test: model-test header-test
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude-tag long --summary build/runs/summary.json $(SELECT)
 
 test-long:
