@@ -268,7 +268,25 @@ def shuffled(items, seed):
     return output.splitlines()
 
 
-def candidates(units, taken):
+def changed_lines(revision):
+    """Lines of the working tree added or changed since a revision, by file."""
+    diff = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", revision, "--", "rtl"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout
+    changed = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and current:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(current, set()).update(range(first, first + count))
+    return changed
+
+
+def candidates(units, taken, changed=None):
     pools = {"control": [], "datapath": []}
     details = {}
     for unit in units:
@@ -278,6 +296,8 @@ def candidates(units, taken):
                 kind = classify(text, inside)
                 drawn = (relative, number) in taken or (relative, text) in taken
                 if kind is None or drawn or not faults(text):
+                    continue
+                if changed is not None and number not in changed.get(relative, ()):
                     continue
                 key = f"{relative}:{number}"
                 pools[kind].append(key)
@@ -318,6 +338,7 @@ def main():
     parser.add_argument("--seed", default="temagami-fec")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the rows only")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     units = args.units or sorted(
@@ -337,13 +358,16 @@ def main():
     taken |= {(row["file"], row["old"]) for row in rows}
     first_id = 1 + max((int(row["id"].lstrip("m")) for row in rows), default=0)
 
-    pools, details = candidates(units, taken)
+    changed = changed_lines(args.since) if args.since else None
+    pools, details = candidates(units, taken, changed)
     wanted = {"control": (args.count + 1) // 2, "datapath": args.count // 2}
     for kind, count in wanted.items():
         if len(pools[kind]) < count:
             sys.exit(f"error: {len(pools[kind])} {kind} lines left, {count} wanted")
 
     draw_seed = f"{args.seed}:{first_id}"
+    if args.since:
+        print(f"drawing from lines changed since {args.since}", file=sys.stderr)
     picked = []
     for kind, count in wanted.items():
         picked += shuffled(sorted(pools[kind]), f"{draw_seed}:{kind}")[:count]
