@@ -57,6 +57,8 @@ class ScalarScl:
         first.acc = tables.constant
         first.alive = (1 << len(self.rntis)) - 1
         self.paths = [first] + [None] * (list_size - 1)
+        self.capacity = list_size
+        self.leaf_capacity = []
         self.offset = 0
         self.total = 0
         self.trace = []
@@ -94,7 +96,7 @@ class ScalarScl:
                 value = min(METRIC_MAX, path.metric - self.offset + costs[s][choice])
                 candidates.append((value, 2 * s + choice))
         candidates.sort()
-        chosen = candidates[:self.L]
+        chosen = candidates[:min(self.L, self.capacity)]
         new_paths = [None] * self.L
         record = []
         for j, (value, index) in enumerate(chosen):
@@ -109,7 +111,7 @@ class ScalarScl:
         self.total += chosen[0][0]
         self.trace.append(("sort", leaf, step, tuple(
             (j, parent, index, value - self.offset, new_paths[j].alive)
-            for j, parent, index, value in record), ()))
+            for j, parent, index, value in record), (), self.capacity))
 
     # leaves --------------------------------------------------------------------
     def leaf(self, depth, start, size, kind):
@@ -221,11 +223,13 @@ class ScalarScl:
                 changed = True
         for s in killed:
             self.paths[s] = None
+        self.capacity -= len(killed)
         leaf = (start, size, kind)
         if killed or changed:
             state = tuple((s, s, -1, self.paths[s].metric - self.offset, self.paths[s].alive)
                           for s in self.live())
-            self.trace.append(("kill" if killed else "mask", leaf, 0, state, tuple(killed)))
+            self.trace.append(("kill" if killed else "mask", leaf, 0, state, tuple(killed),
+                               self.capacity))
         if not self.live():
             self.stopped = True
 
@@ -237,6 +241,7 @@ class ScalarScl:
         if kind is not None:
             self.leaf(depth, start, size, kind)
             self.crc(start, size, kind)
+            self.leaf_capacity.append(self.capacity)
             return
         half = size // 2
         for s in self.live():

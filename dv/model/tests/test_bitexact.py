@@ -198,7 +198,7 @@ def random_job(rng):
 def scalar_trace(events):
     return [(e.kind, (e.leaf.start, e.leaf.size, e.leaf.kind), e.step,
              tuple((p.slot, p.parent, p.candidate, p.metric, p.alive) for p in e.paths),
-             e.killed) for e in events]
+             e.killed, e.capacity) for e in events]
 
 
 @pytest.mark.parametrize("case", range(12))
@@ -210,6 +210,7 @@ def test_against_scalar_reading(case):
         scalar = ScalarScl(slot, tables, list_size, rntis)
         outcome = scalar.run()
         assert scalar_trace(result.trace) == scalar.trace
+        assert result.capacity == scalar.leaf_capacity
         if outcome is None:
             assert result.early_stop
         else:
@@ -235,3 +236,59 @@ def test_batch_equals_single():
         assert single.metric == batch.metric[row]
         assert np.array_equal(single.payload, batch.payload[row])
     assert 0 < batch.found.sum() < 24
+
+
+# ---------------------------------------------------------------------------
+# List capacity
+# ---------------------------------------------------------------------------
+def noise_jobs(job_type, count, seed):
+    rng = np.random.default_rng(seed)
+    if job_type == codecon.JOB_DCI:
+        tables = dci_tables(40, 108)
+    else:
+        tables = codecon.build_tables(codecon.JOB_PBCH, 9, 56, 864)
+    llr = rng.normal(0, 12, (count, tables.E))
+    slot, _ = ratercv.recover(quantize(llr), tables.K, tables.N)
+    return tables, slot
+
+
+@pytest.mark.parametrize("job_type", [codecon.JOB_DCI, codecon.JOB_PBCH])
+def test_capacity_falls_with_every_kill(job_type):
+    tables, slot = noise_jobs(job_type, 40, SEED + 6)
+    rntis = [0x4601, 0x1C2B, 0x8D37, 0xFFFF]
+    held_back = 0
+    for row in range(slot.shape[0]):
+        result = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
+        capacity = 8
+        live = 1
+        leaf_index = 0
+        leaves = scl_fixed.plan_leaves(tables.frozen)
+        for event in result.trace:
+            if event.kind == "kill":
+                capacity -= len(event.killed)
+            if event.kind == "sort":
+                assert len(event.paths) == min(capacity, 2 * live)
+                held_back += len(event.paths) < min(8, 2 * live)
+            assert event.capacity == capacity
+            live = len(event.paths)
+            leaf_index = leaves.index(event.leaf)
+        assert result.capacity[leaf_index] == capacity
+        assert result.capacity == sorted(result.capacity, reverse=True)
+        assert len(result.capacity) == len(leaves) or result.early_stop
+        if result.early_stop:
+            assert result.capacity[-1] >= 0 and not result.found
+    # sorts after a kill keep fewer paths than the list holds, which the
+    # rule that refills killed slots never does
+    assert held_back > 0
+
+
+def test_capacity_batch_equals_single():
+    tables, slot = noise_jobs(codecon.JOB_DCI, 24, SEED + 7)
+    rntis = [0x4601, 0x1C2B]
+    batch = scl_fixed.decode_scl_batch(slot, tables, 8, rntis)
+    for row in range(slot.shape[0]):
+        single = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
+        assert single.early_stop == batch.early_stop[row]
+        if not single.early_stop:
+            assert single.capacity[-1] == batch.capacity[row]
+    assert (batch.capacity < 8).any() and batch.early_stop.any()

@@ -134,7 +134,7 @@ def test_narrowed_rnti_masks_are_counted():
     # At E = 108 the scrambled parity bits are split over several leaves, so a
     # path can reach the last one with only some of its RNTIs alive.
     tables = far.dci_tables(108)
-    slot = far.noise_candidates(far.UNIFORM, tables, 3000, np.random.default_rng(1))
+    _, slot = sent_candidates(tables, 60, 1, 1.0, np.random.default_rng(1))
     final = far.scl_final(slot, tables, far.RNTIS)
     assert final.final_bits == 4
     reached = np.flatnonzero(final.words > 0)

@@ -99,6 +99,7 @@ class TraceEvent:
     step: int         # split step t within the leaf (0 for a kill)
     paths: tuple      # live paths in slot order
     killed: tuple = ()
+    capacity: int = 0  # list capacity after the event
 
 
 @dataclass
@@ -111,6 +112,7 @@ class SclResult:
     early_stop: bool
     slot: int
     trace: list = field(default_factory=list)
+    capacity: list = field(default_factory=list)
 
 
 @dataclass
@@ -121,6 +123,7 @@ class SclBatchResult:
     metric: np.ndarray
     internal_error: np.ndarray
     early_stop: np.ndarray
+    capacity: np.ndarray
 
 
 # ---------------------------------------------------------------------------
@@ -184,6 +187,8 @@ class _Decoder:
         self.offset = np.zeros(B, dtype=np.int64)
         self.valid = np.zeros((B, L), dtype=bool)
         self.valid[:, 0] = True
+        self.capacity = np.full(B, L, dtype=np.int64)
+        self.leaf_capacity = []
         self.info_bits = np.zeros((B, L, tables.K), dtype=np.uint8)
         self.acc = np.full((B, L), tables.constant, dtype=np.int64)
         full_mask = (1 << len(self.rntis)) - 1 if self.scrambled else 0
@@ -227,7 +232,8 @@ class _Decoder:
         parents = order // 2
         choice = (order % 2).astype(np.uint8)
         self._gather(parents, depth, leaf_state)
-        self.valid = chosen < INVALID
+        rank = np.arange(self.L)[None, :]
+        self.valid = (chosen < INVALID) & (rank < self.capacity[:, None])
         best = chosen[:, :1]
         self.offset = self.offset + best[:, 0]
         self.metric = np.where(self.valid, chosen - best, 0)
@@ -247,7 +253,8 @@ class _Decoder:
                 metric=int(self.metric[0, slot]),
                 alive=int(self.alive[0, slot])))
         self.trace.append(TraceEvent(kind=kind, leaf=leaf, step=step,
-                                     paths=tuple(paths), killed=tuple(killed)))
+                                     paths=tuple(paths), killed=tuple(killed),
+                                     capacity=int(self.capacity[0])))
 
     def _update(self, cost):
         self.metric = np.where(self.valid, np.minimum(self.metric + cost, METRIC_MAX), 0)
@@ -347,6 +354,9 @@ class _Decoder:
         if self.scrambled:
             self.valid &= self.alive != 0
 
+        # a killed path takes its slot with it
+        self.capacity -= (before_valid & ~self.valid).sum(axis=1)
+
         if self.keep_trace:
             killed = tuple(int(s) for s in np.flatnonzero(before_valid[0] & ~self.valid[0]))
             if killed:
@@ -364,6 +374,8 @@ class _Decoder:
             leaf = Leaf(start, size, kind)
             bits, u = self._leaf(depth, leaf)
             self._crc(leaf, u)
+            if self.keep_trace:
+                self.leaf_capacity.append(int(self.capacity[0]))
             return bits
 
         half = size // 2
@@ -421,7 +433,8 @@ class _Decoder:
         return SclBatchResult(found=found, payload=payload,
                               rnti_index=np.where(found, rnti_index, 0),
                               metric=np.where(found, metric, 0),
-                              internal_error=internal, early_stop=early), slot
+                              internal_error=internal, early_stop=early,
+                              capacity=self.capacity.copy()), slot
 
 
 # ---------------------------------------------------------------------------
@@ -435,7 +448,7 @@ def decode_scl(llr6, tables, list_size, rntis=(), trace=True):
                      rnti_index=int(batch.rnti_index[0]), metric=int(batch.metric[0]),
                      internal_error=bool(batch.internal_error[0]),
                      early_stop=bool(batch.early_stop[0]), slot=int(slot[0]),
-                     trace=decoder.trace)
+                     trace=decoder.trace, capacity=decoder.leaf_capacity)
 
 
 def decode_scl_batch(llr6, tables, list_size, rntis=()):
