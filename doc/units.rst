@@ -194,7 +194,7 @@ The scheduler's ports are given in the following listing.
    output                   rr_done_ready
    input  [SLOT_W-1:0]      rr_done_slot
    input  [1:0]             rr_done_err        // AXI response code
-   input                    rr_done_all_zero
+   input                    rr_done_all_zero   // empty slot, completes as not found
    // code construction
    output                   cc_req_valid
    input                    cc_req_ready
@@ -249,6 +249,10 @@ The rate-recovery unit's ports are given in the following listing.
    output [SLOT_W-1:0]      st_wr_slot
    output [ROW_W-1:0]       st_wr_row
    output [ROW_DATA_W-1:0]  st_wr_data
+
+``rr_done_all_zero`` is set when fewer than K LLRs of the slot are nonzero at the positions that
+are neither punctured nor shortened, counted after the saturating repetition and linked sums as
+the drain writes the rows, so an all-zero slot is included.
 
 7. tmg_llr_store
 ================

@@ -344,31 +344,44 @@ module tmg_ratercv (
   // ===========================================================================
   // Drain
   // ===========================================================================
-  wire drain_start;
-  wire drain_busy;
-  wire drain_all_zero;
+  wire           drain_start;
+  wire           drain_busy;
+  wire [N_W-1:0] drain_nonzero;
 
   assign drain_start = (state_reg == STATE_FLUSH) && !in_valid_reg && !bank_valid_reg &&
       (err_reg == AXI_RESP_OKAY);
 
   tmg_ratercv_drain u_drain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (drain_start),
-      .log2n       (log2n_reg),
-      .fill        (fill_reg),
-      .acc_row_next(drain_row_next),
-      .acc_data    (acc_llr),
-      .acc_written (acc_written),
-      .st_wr_valid (st_wr_valid),
-      .st_wr_ready (st_wr_ready),
-      .st_wr_row   (st_wr_row),
-      .st_wr_data  (st_wr_data),
-      .busy        (drain_busy),
-      .all_zero    (drain_all_zero)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (drain_start),
+      .log2n        (log2n_reg),
+      .fill         (fill_reg),
+      .acc_row_next (drain_row_next),
+      .acc_data     (acc_llr),
+      .acc_written  (acc_written),
+      .st_wr_valid  (st_wr_valid),
+      .st_wr_ready  (st_wr_ready),
+      .st_wr_row    (st_wr_row),
+      .st_wr_data   (st_wr_data),
+      .busy         (drain_busy),
+      .nonzero_count(drain_nonzero)
   );
 
   assign st_wr_slot = slot_reg;
+
+  // ===========================================================================
+  // Empty slot
+  // ===========================================================================
+  // Fewer than K nonzero received LLRs cannot determine the K bits. The count
+  // is final when the drain goes idle, the cycle that leaves STATE_DRAIN.
+  reg empty_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_DRAIN) begin
+      empty_reg <= ({1'b0, drain_nonzero} < k_reg);
+    end
+  end
 
   // ===========================================================================
   // Control
@@ -424,7 +437,7 @@ module tmg_ratercv (
   assign rr_done_valid    = rst_n && (state_reg == STATE_DONE);
   assign rr_done_slot     = slot_reg;
   assign rr_done_err      = err_reg;
-  assign rr_done_all_zero = drain_all_zero && (err_reg == AXI_RESP_OKAY);
+  assign rr_done_all_zero = empty_reg && (err_reg == AXI_RESP_OKAY);
 
 endmodule
 

@@ -39,7 +39,8 @@ bind tmg_ratercv tmg_ratercv_chk u_chk (
     .bank_valid_reg    (bank_valid_reg),
     .bank_en_reg       (bank_en_reg),
     .acc_row_reg       (acc_row_reg),
-    .row_mask_reg      (row_mask_reg)
+    .row_mask_reg      (row_mask_reg),
+    .drain_nonzero     (drain_nonzero)
 );
 
 bind tmg_ratercv_drain tmg_ratercv_drain_chk u_chk (

@@ -41,7 +41,8 @@ module tmg_ratercv_chk (
     input logic        bank_valid_reg,
     input logic [15:0] bank_en_reg,
     input logic [79:0] acc_row_reg,
-    input logic [ 4:0] row_mask_reg
+    input logic [ 4:0] row_mask_reg,
+    input logic [ 9:0] drain_nonzero
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -166,5 +167,67 @@ module tmg_ratercv_chk (
   a_rows_complete :
   assert property (disable iff (!checking)
     rr_done_valid |-> next_row == ((rr_done_err == 2'b00) ? (1 << (log2n_reg - 4)) : 0));
+
+  // ===========================================================================
+  // Empty slot
+  // ===========================================================================
+  // Nonzero LLRs are counted here from the store rows. Every shortened
+  // position holds +31 and every punctured one 0, so the received nonzero
+  // count is the row count less N - E when the job is shortened.
+  int unsigned job_n;
+  int unsigned job_e;
+  int unsigned job_k;
+  int unsigned stored_nonzero;
+  int unsigned unreceived_nonzero;
+  int unsigned received_nonzero;
+  bit          shortened;
+
+  function automatic int unsigned row_nonzero(input logic [95:0] data);
+    int unsigned count;
+    count = 0;
+    for (int lane = 0; lane < 16; lane++) begin
+      if (data[6*lane+:6] != 6'd0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rr_start_valid && rr_start_ready) begin
+      job_n <= 1 << rr_start_log2n;
+      job_e <= int'(rr_start_e);
+      job_k <= int'(rr_start_k);
+    end
+    if (!rst_n || (rr_start_valid && rr_start_ready)) begin
+      stored_nonzero <= 0;
+    end else if (st_wr_valid && st_wr_ready) begin
+      stored_nonzero <= stored_nonzero + row_nonzero(st_wr_data);
+    end
+  end
+
+  assign shortened          = (job_e < job_n) && (16 * job_k > 7 * job_e);
+  assign unreceived_nonzero = shortened ? job_n - job_e : 0;
+  assign received_nonzero   = stored_nonzero - unreceived_nonzero;
+
+  a_shortened_rows :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err == 2'b00) |-> stored_nonzero >= unreceived_nonzero);
+
+  a_nonzero_count :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err == 2'b00) |-> int'(drain_nonzero) == received_nonzero);
+
+  a_empty_rule :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err == 2'b00) |-> rr_done_all_zero == (received_nonzero < job_k));
+
+  a_all_zero_is_empty :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err == 2'b00) && (stored_nonzero == 0) |-> rr_done_all_zero);
+
+  a_no_empty_on_error :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err != 2'b00) |-> !rr_done_all_zero);
 
 endmodule

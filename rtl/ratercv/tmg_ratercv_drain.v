@@ -17,7 +17,7 @@ module tmg_ratercv_drain (
     st_wr_row,
     st_wr_data,
     busy,
-    all_zero
+    nonzero_count
 );
 
   `include "tmg_defs.vh"
@@ -32,6 +32,7 @@ module tmg_ratercv_drain (
   localparam integer LEVEL_W = 4;
   localparam integer FIFO_W = ROW_W + ROW_DATA_W;
   localparam [LEVEL_W:0] CREDIT_LIMIT = 5'd8;
+  localparam integer COUNT_W = 10;
 
   input wire clk;
   input wire rst_n;
@@ -46,7 +47,8 @@ module tmg_ratercv_drain (
   output wire [ROW_W-1:0] st_wr_row;
   output wire [ROW_DATA_W-1:0] st_wr_data;
   output wire busy;
-  output wire all_zero;
+  // nonzero LLRs drained from written positions, final once busy is low
+  output wire [COUNT_W-1:0] nonzero_count;
 
   // ===========================================================================
   // Sub-block interleaver tables
@@ -372,18 +374,22 @@ module tmg_ratercv_drain (
   reg                           read_last_reg;
   reg     [          BANKS-1:0] read_active_reg;
   reg     [   BANKS*BANK_W-1:0] read_bank_reg;
+  reg     [          BANKS-1:0] read_used_reg;
   reg     [BANKS*ACC_ROW_W-1:0] read_acc_row_next;
+  reg     [          BANKS-1:0] read_used_next;
   integer                       bank;
   integer                       source;
 
   always @* begin
     read_acc_row_next = {BANKS * ACC_ROW_W{1'b0}};
+    read_used_next    = {BANKS{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (source = 0; source < BANKS; source = source + 1) begin
         if (lane_active_reg[source] && (lane_bank_reg[BANK_W*source+:BANK_W] == bank[BANK_W-1:0])) begin
           read_acc_row_next[ACC_ROW_W*bank+:ACC_ROW_W] =
               read_acc_row_next[ACC_ROW_W*bank+:ACC_ROW_W] |
               lane_acc_row_reg[ACC_ROW_W*source+:ACC_ROW_W];
+          read_used_next[bank] = 1'b1;
         end
       end
     end
@@ -402,6 +408,7 @@ module tmg_ratercv_drain (
     read_last_reg   <= lane_last_reg;
     read_active_reg <= lane_active_reg;
     read_bank_reg   <= lane_bank_reg;
+    read_used_reg   <= read_used_next;
   end
 
   // The accumulator registers this row address, beside its own for the adds
@@ -416,12 +423,18 @@ module tmg_ratercv_drain (
   reg [         BANKS-1:0] data_active_reg;
   reg [  BANKS*BANK_W-1:0] data_bank_reg;
   reg [BANKS*CH_LLR_W-1:0] data_llr_reg;
+  reg [         BANKS-1:0] data_nonzero_reg;
   reg [BANKS*CH_LLR_W-1:0] data_llr_next;
+  reg [         BANKS-1:0] data_nonzero_next;
 
+  // Fill values are never counted, so punctured and shortened positions
+  // stay out of the nonzero count.
   always @* begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       data_llr_next[CH_LLR_W*bank+:CH_LLR_W] =
           acc_written[bank] ? acc_data[CH_LLR_W*bank+:CH_LLR_W] : fill_reg;
+      data_nonzero_next[bank] = read_used_reg[bank] && acc_written[bank] &&
+          (acc_data[CH_LLR_W*bank+:CH_LLR_W] != {CH_LLR_W{1'b0}});
     end
   end
 
@@ -434,11 +447,12 @@ module tmg_ratercv_drain (
   end
 
   always @(posedge clk) begin
-    data_row_reg    <= read_row_reg;
-    data_last_reg   <= read_last_reg;
-    data_active_reg <= read_active_reg;
-    data_bank_reg   <= read_bank_reg;
-    data_llr_reg    <= data_llr_next;
+    data_row_reg     <= read_row_reg;
+    data_last_reg    <= read_last_reg;
+    data_active_reg  <= read_active_reg;
+    data_bank_reg    <= read_bank_reg;
+    data_llr_reg     <= data_llr_next;
+    data_nonzero_reg <= data_nonzero_next;
   end
 
   // ===========================================================================
@@ -446,8 +460,6 @@ module tmg_ratercv_drain (
   // ===========================================================================
   reg [ROW_DATA_W-1:0] row_llr_reg;
   reg [ROW_DATA_W-1:0] row_llr_next;
-  reg                  all_zero_reg;
-  reg                  all_zero_next;
   reg [    BANK_W-1:0] lane_bank;
 
   always @* begin
@@ -467,24 +479,28 @@ module tmg_ratercv_drain (
 
   assign fifo_in_valid = data_valid_reg && data_last_reg;
 
+  // ===========================================================================
+  // Nonzero count
+  // ===========================================================================
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] phase_count;
+
   always @* begin
-    all_zero_next = all_zero_reg;
-    if (start) begin
-      all_zero_next = 1'b1;
-    end else if (fifo_in_valid && (row_llr_next != {ROW_DATA_W{1'b0}})) begin
-      all_zero_next = 1'b0;
+    phase_count = {COUNT_W{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      phase_count = phase_count + {{(COUNT_W - 1) {1'b0}}, data_nonzero_reg[bank]};
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      all_zero_reg <= 1'b0;
-    end else begin
-      all_zero_reg <= all_zero_next;
+    if (!rst_n || start) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else if (data_valid_reg) begin
+      count_reg <= count_reg + phase_count;
     end
   end
 
-  assign all_zero = all_zero_reg;
+  assign nonzero_count = count_reg;
 
   // ===========================================================================
   // Store write queue
