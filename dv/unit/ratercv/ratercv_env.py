@@ -11,7 +11,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
 from tmg_model import ratercv as model
-from tmg_model.construct import rate_matching_mode
+from tmg_model.construct import rate_matching_mode, subblock_indices
+from tmg_model.ratematch import buffer_positions
 
 PERIOD_NS = 2
 BEAT_BYTES = 16
@@ -55,20 +56,31 @@ class Job:
     def mode(self):
         return rate_matching_mode(self.k, self.e, self.n)
 
+    def received_nonzero(self):
+        """Nonzero slot LLRs at the positions that the rate matching sends."""
+        llr, _ = model.recover(self.primary, self.k, self.n, self.linked)
+        received = np.unique(subblock_indices(self.n)[buffer_positions(self.k, self.e, self.n)])
+        return int(np.count_nonzero(llr[received]))
+
     def expected(self):
-        """(err, slot LLRs or None, all_zero) from the model."""
+        """(err, slot LLRs or None, empty) from the model.
+
+        The empty flag follows the rule of the specification: fewer than K
+        nonzero LLRs at positions that are neither punctured nor shortened.
+        """
         for err in (self.primary_err, self.link_err if self.linked is not None else RESP_OKAY):
             if err != RESP_OKAY:
                 return err, None, None
-        llr, all_zero = model.recover(self.primary, self.k, self.n, self.linked)
-        return RESP_OKAY, [int(value) for value in llr], bool(all_zero)
+        llr, _ = model.recover(self.primary, self.k, self.n, self.linked)
+        empty = self.received_nonzero() < self.k
+        return RESP_OKAY, [int(value) for value in llr], empty
 
 
 @dataclass
 class Done:
     slot: int
     err: int
-    all_zero: int
+    empty: int
     cycle: int
 
 
@@ -256,7 +268,7 @@ class RateRecoveryBench:
         return done.cycle - start_cycle
 
     def check(self, job, done):
-        err, llr, all_zero = job.expected()
+        err, llr, empty = job.expected()
         name = f"N={job.n} E={job.e} K={job.k} link={job.linked is not None}"
 
         # Requests and beats
@@ -274,7 +286,7 @@ class RateRecoveryBench:
         if err != RESP_OKAY:
             assert not self.rows, f"{name}: rows written by a failed job"
             return
-        assert done.all_zero == int(all_zero), f"{name}: all_zero {done.all_zero}, expected {all_zero}"
+        assert done.empty == int(empty), f"{name}: empty flag {done.empty}, expected {empty}"
 
         # Store rows, each exactly once and before done
         rows = job.n // ROW_LLRS

@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge
 
 from ratercv_env import (RESP_DECERR, RESP_OKAY, RESP_SLVERR, AddressPool, Job,
                          RateRecoveryBench, k_for_mode, random_llrs)
+from tmg_model.ratematch import buffer_positions
 
 E_MAX = 8192
 
@@ -142,8 +143,8 @@ async def test_repetition_saturation(dut):
     pattern = np.array([31] * 32 + [31] * 32 + [-31] * 32, dtype=np.int64)
     job = make_job(rng, pool, 5, len(pattern), 10)
     job.primary = pattern
-    _, llr, all_zero = job.expected()
-    assert llr == [0] * 32 and all_zero
+    _, llr, empty = job.expected()
+    assert llr == [0] * 32 and empty
     await bench.run_job(job)
 
 
@@ -189,37 +190,139 @@ async def test_read_errors(dut):
 
 
 # ---------------------------------------------------------------------------
-# All-zero flag
+# Empty slots
 # ---------------------------------------------------------------------------
+def zero_sequence(rng, length):
+    """Bytes added into one position in order that leave it at 0."""
+    sequence = [0] * length
+    patterns = ["zeros"]
+    if length >= 2:
+        patterns.append("cancel")
+    if length >= 3:
+        patterns.append("saturate")
+    pattern = rng.choice(patterns)
+    if pattern == "cancel":
+        value = rng.choice([-1, 1]) * rng.randint(1, 127)
+        sequence[:2] = [value, -value]
+    elif pattern == "saturate":
+        # +31, +31 saturates at +31, then -31 takes it back to 0
+        sign = rng.choice([-1, 1])
+        sequence[:3] = [sign * rng.randint(31, 127), sign * rng.randint(31, 127), -sign * 31]
+    return sequence
+
+
+def nonzero_sequence(rng, length):
+    """Bytes added into one position in order that leave it nonzero."""
+    sequence = [0] * length
+    value = rng.choice([-1, 1]) * rng.randint(1, 127)
+    if length >= 3 and rng.random() < 0.5:
+        sequence[:3] = [value, -value, rng.choice([-1, 1]) * rng.randint(1, 127)]
+    else:
+        sequence[rng.randrange(length)] = value
+    return sequence
+
+
+def counted_job(rng, pool, log2n, e, k, nonzero, link=False):
+    """A job whose slot has exactly `nonzero` nonzero LLRs at its received
+    positions, built from per-position add sequences (primary buffer first,
+    then the linked one, as the accumulator adds them)."""
+    job = make_job(rng, pool, log2n, e, k, link=link)
+    n = job.n
+    positions = buffer_positions(k, e, n)
+    sources = [job.primary] + ([job.linked] if link else [])
+    adds = {}
+    for source_index in range(len(sources)):
+        for index, position in enumerate(positions):
+            adds.setdefault(int(position), []).append((source_index, index))
+    chosen = set(rng.sample(sorted(adds), nonzero))
+    for position, slots in adds.items():
+        if position in chosen:
+            sequence = nonzero_sequence(rng, len(slots))
+        else:
+            sequence = zero_sequence(rng, len(slots))
+        for (source_index, index), value in zip(slots, sequence):
+            sources[source_index][index] = value
+    for source in sources:
+        assert source.min() >= -128 and source.max() <= 127
+    assert job.received_nonzero() == nonzero, (job.received_nonzero(), nonzero)
+    return job
+
+
+@cocotb.test()
+async def test_empty_slots(dut):
+    """K - 1 and K nonzero received LLRs in every mode, with linked combining
+    and sums that cancel, and at the puncturing-to-shortening boundary."""
+    rng = random.Random(650)
+    bench = RateRecoveryBench(dut, rng, rsp_stall=0.1, store_stall=0.1)
+    await bench.start()
+    pool = AddressPool(rng)
+    cases = [
+        # log2n, E, K, link, mode
+        (7, 100, 36, False, "puncturing"),
+        (9, 300, 56, True, "puncturing"),
+        (6, 40, 36, False, "shortening"),
+        (8, 200, 164, True, "shortening"),
+        (9, 360, 164, False, "shortening"),
+        (5, 64, 30, False, "repetition"),
+        (6, 200, 56, True, "repetition"),
+        (9, 864, 164, False, "repetition"),
+        (8, 1000, 100, True, "repetition"),
+        (9, 512, 164, True, "repetition"),
+        # 16K = 7E is puncturing, one more K is shortening at the same E
+        (7, 112, 49, False, "puncturing"),
+        (7, 112, 50, False, "shortening"),
+        (8, 224, 98, True, "puncturing"),
+        (8, 224, 99, True, "shortening"),
+        (9, 352, 154, False, "puncturing"),
+        (9, 352, 155, False, "shortening"),
+    ]
+    for log2n, e, k, link, mode in cases:
+        for nonzero, empty in ((k - 1, True), (k, False), (0, True), (min(e, 1 << log2n), False)):
+            job = counted_job(rng, pool, log2n, e, k, nonzero, link=link)
+            assert job.mode == mode, (log2n, e, k, job.mode)
+            assert job.expected()[2] == empty
+            await bench.run_job(job)
+
+    # Shortened positions hold +31 and never count: zeros are empty
+    job = make_job(rng, pool, 7, 100, 60)
+    job.primary = np.zeros(100, dtype=np.int64)
+    assert job.mode == "shortening" and job.expected()[2]
+    await bench.run_job(job)
+
+    # One nonzero LLR among zeros
+    job = make_job(rng, pool, 9, 512, 100)
+    job.primary = np.zeros(512, dtype=np.int64)
+    job.primary[rng.randrange(512)] = -1
+    assert job.expected()[2]
+    await bench.run_job(job)
+
+    # An empty job after a full one, and a full one after an empty one
+    for primary in (None, np.zeros(600, dtype=np.int64), None):
+        job = make_job(rng, pool, 9, 600, 100)
+        if primary is not None:
+            job.primary = primary
+        await bench.run_job(job)
+
+
 @cocotb.test()
 async def test_all_zero(dut):
+    """All-zero slots are empty in every mode."""
     rng = random.Random(600)
     bench = RateRecoveryBench(dut, rng, rsp_stall=0.1, store_stall=0.1)
     await bench.start()
     pool = AddressPool(rng)
-    cases = []
-    # puncturing of zeros: every position 0
-    cases.append((7, 100, 20, np.zeros(100, dtype=np.int64), True))
-    # shortening of zeros: known bits are +31
-    cases.append((7, 100, 60, np.zeros(100, dtype=np.int64), False))
-    # repetition that cancels exactly
     values = [rng.randint(-20, 20) for _ in range(64)]
-    cases.append((6, 128, 30, np.array(values + [-v for v in values], dtype=np.int64), True))
-    # one nonzero LLR among zeros
-    single = np.zeros(512, dtype=np.int64)
-    single[rng.randrange(512)] = -1
-    cases.append((9, 512, 100, single, False))
-    for log2n, e, k, primary, expect in cases:
+    cases = [
+        (7, 100, 20, np.zeros(100, dtype=np.int64)),
+        (7, 100, 60, np.zeros(100, dtype=np.int64)),
+        (6, 128, 30, np.array(values + [-v for v in values], dtype=np.int64)),
+        (9, 8192, 164, np.zeros(8192, dtype=np.int64)),
+    ]
+    for log2n, e, k, primary in cases:
         job = make_job(rng, pool, log2n, e, k)
         job.primary = primary
-        assert job.expected()[2] == expect
+        assert job.expected()[2]
         await bench.run_job(job)
-    # a zero job after a nonzero one
-    job = make_job(rng, pool, 9, 600, 100)
-    await bench.run_job(job)
-    job = make_job(rng, pool, 9, 600, 100)
-    job.primary = np.zeros(600, dtype=np.int64)
-    await bench.run_job(job)
 
 
 # ---------------------------------------------------------------------------
