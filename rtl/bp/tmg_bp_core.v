@@ -45,6 +45,21 @@ module tmg_bp_core (
   localparam integer PE_LATENCY = 3;
 
   // ===========================================================================
+  // Supported sizes
+  // ===========================================================================
+  // The schedule takes one or two passes a stage. Other element counts stop
+  // elaboration here on a module that does not exist, because Verilog-2005 has
+  // no elaboration error and every tool reports the missing module by name.
+  generate
+    if (4 * BP_PES < NMAX_DEC) begin : g_pes_below_n_over_4
+      tmg_unsupported_bp_pes_below_n_over_4 u_unsupported ();
+    end
+    if (2 * BP_PES > NMAX_DEC) begin : g_pes_above_n_over_2
+      tmg_unsupported_bp_pes_above_n_over_2 u_unsupported ();
+    end
+  endgenerate
+
+  // ===========================================================================
   // Schedule
   // ===========================================================================
   wire [BANKS*PASSES-1:0] sel_left;
