@@ -89,10 +89,12 @@ def test_rate_recovery_modes():
     rng = np.random.default_rng(SEED + 1)
     for K, E, N in ((40, 216, 256), (100, 140, 256), (40, 864, 512), (56, 864, 512), (64, 64, 64)):
         data = rng.integers(-20, 21, E)
-        slot, all_zero = ratercv.recover(data, K, N)
+        slot, empty = ratercv.recover(data, K, N)
         reference = ratematch.rate_recover(data.astype(float), K, N, known_zero=31.0)
         assert np.array_equal(slot, np.clip(reference, -31, 31).astype(np.int64))
-        assert not all_zero
+        received = np.unique(ratematch.buffer_positions(K, E, N))
+        nonzero = np.count_nonzero(slot[construct.subblock_indices(N)][received])
+        assert empty == (nonzero < K)
         mode = construct.rate_matching_mode(K, E, N)
         y = slot[construct.subblock_indices(N)]
         if mode == construct.PUNCTURING:
@@ -121,9 +123,52 @@ def test_rate_recovery_linked_after_primary():
     assert zero
 
 
-def test_all_zero_flag_for_shortening():
-    slot, zero = ratercv.recover(np.zeros(100, dtype=np.int64), 60, 128)
-    assert not zero and (slot == 31).sum() == 28
+def received_job(K, E, N, nonzero, rng):
+    """Bytes whose slot has exactly `nonzero` nonzero LLRs at received positions."""
+    positions = ratematch.buffer_positions(K, E, N)
+    first = np.unique(positions, return_index=True)[1]
+    data = np.zeros(E, dtype=np.int64)
+    chosen = rng.choice(first, nonzero, replace=False)
+    data[chosen] = rng.choice([-1, 1], nonzero) * rng.integers(1, 128, nonzero)
+    return data
+
+
+@pytest.mark.parametrize("K,E,N", [(40, 108, 128), (100, 140, 256), (60, 100, 128),
+                                   (56, 864, 512), (64, 64, 64), (164, 8192, 512)])
+def test_empty_slot_rule(K, E, N):
+    rng = np.random.default_rng(SEED + K + E)
+    for nonzero, expected in ((K - 1, True), (K, False), (0, True)):
+        data = received_job(K, E, N, nonzero, rng)
+        slot, empty = ratercv.recover(data, K, N)
+        assert empty == expected, (nonzero, K)
+    # batch form agrees row by row
+    everything = min(E, N)
+    rows = np.stack([received_job(K, E, N, count, rng) for count in (K - 1, K, everything)])
+    _, empty = ratercv.recover(rows, K, N)
+    assert empty.tolist() == [True, False, False]
+
+
+def test_empty_slot_leaves_out_shortened_and_punctured():
+    # shortened positions hold +31 and do not count, so zeros alone are empty
+    slot, empty = ratercv.recover(np.zeros(100, dtype=np.int64), 60, 128)
+    assert empty and (slot == 31).sum() == 28
+
+    # sums that cancel to zero in repetition do not count either
+    K, E, N = 40, 256, 128
+    data = np.zeros(E, dtype=np.int64)
+    data[:K] = 7
+    data[N:N + K] = -7
+    assert ratercv.recover(data, K, N)[1]
+    data[N:N + K] = 7
+    assert not ratercv.recover(data, K, N)[1]
+
+    # punctured positions read 0 and are not received, so K received LLRs suffice
+    K, E, N = 40, 100, 256
+    assert construct.rate_matching_mode(K, E, N) == construct.PUNCTURING
+    data = np.zeros(E, dtype=np.int64)
+    data[:K] = -3
+    slot, empty = ratercv.recover(data, K, N)
+    assert not empty and np.count_nonzero(slot) == K
 
 
 # ---------------------------------------------------------------------------

@@ -233,3 +233,26 @@ def test_completion_write_error_halts():
     status = model.apb_read(0x008)[0]
     assert status & block.STAT_FATAL and status & block.STAT_HALTED
     assert model.irq_status & block.IRQ_FATAL
+
+
+def test_empty_slot_completes_without_a_decode():
+    # A PBCH slot with K - 1 positive LLRs and zeros elsewhere decodes to the
+    # all-zero codeword, whose CRC passes; the rule completes it as not found.
+    memory = Memory()
+    model = BlockModel(memory)
+    setup(model)
+    positions = np.unique(np.arange(864) % 512, return_index=True)[1]
+    llr = np.zeros(864, dtype=np.int8)
+    for index, (address, count) in enumerate(((LLR_BASE, 55), (LLR_BASE + 0x1000, 56))):
+        data = llr.copy()
+        data[positions[:count]] = 20
+        memory.write(address, data.tobytes(), record=False)
+        desc = Descriptor(type=layout.TYPE_PBCH, K=56, E=864, log2n=9, in_addr=address, tag=index)
+        put(model, layout.RING_NP, index, desc)
+    model.apb_write(0x04C, 2)
+    model.apb_write(0x004, 2)
+    records = model.run().records[layout.RING_NP]
+    assert records[0].status == layout.ST_NOT_FOUND and records[0].engine == layout.ENGINE_NONE
+    assert records[0].bp_class == 0 and records[0].bp_iters == 0 and not records[0].found
+    assert records[1].status == layout.ST_OK and records[1].found
+    assert records[1].engine != layout.ENGINE_NONE and not any(records[1].payload)

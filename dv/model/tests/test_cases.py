@@ -24,6 +24,8 @@ def test_corner_cases_cover_the_required_outcomes():
     assert killed["trace"][-1]["paths"] == []
     saturated = decode["repetition_saturated"]["expected"]
     assert set(abs(v) for v in saturated["slot"]) == {31}
-    assert decode["all_zero"]["expected"]["all_zero"]
+    assert decode["all_zero"]["expected"]["empty"]
+    assert decode["empty_pbch"]["expected"]["empty"]
+    assert "found" not in decode["empty_pbch"]["expected"]
     assert decode["noisy_n512_l8"]["expected"]["found"]
     assert decode["boundary_e96"]["expected"]["found"]

@@ -451,8 +451,8 @@ class BlockModel:
         primary = np.frombuffer(data, dtype=np.int8).astype(np.int64)
         if linked is not None:
             linked = np.frombuffer(linked, dtype=np.int8).astype(np.int64)
-        llr6, all_zero = ratercv.recover(primary, desc.K, desc.N, linked)
-        if all_zero:
+        llr6, empty = ratercv.recover(primary, desc.K, desc.N, linked)
+        if empty:
             return JobOutcome(status=ST_NOT_FOUND)
 
         job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH

@@ -25,7 +25,8 @@ def saturate(values, limit=CHANNEL_MAX):
 def recover(llr_bytes, K, N, linked_bytes=None):
     """Signed LLR bytes (..., E) to N channel LLRs in codeword order.
 
-    Returns (llr6, all_zero).
+    Returns (llr6, empty). A slot is empty when fewer than K of its received
+    positions (neither punctured nor shortened) hold a nonzero LLR.
     """
     primary = saturate(np.asarray(llr_bytes, dtype=np.int64))
     E = primary.shape[-1]
@@ -45,10 +46,13 @@ def recover(llr_bytes, K, N, linked_bytes=None):
             accumulator[..., where] = saturate(accumulator[..., where]
                                                + source[..., start:stop])
 
+    received = np.zeros(N, dtype=bool)
+    received[positions] = True
+    empty = np.count_nonzero(accumulator[..., received], axis=-1) < K
+
     if mode not in (REPETITION, PUNCTURING):
         accumulator[..., E:] = SHORTENED_LLR
 
     slot = np.empty_like(accumulator)
     slot[..., subblock_indices(N)] = accumulator
-    all_zero = ~np.any(slot != 0, axis=-1)
-    return slot, all_zero
+    return slot, empty
