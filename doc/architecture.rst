@@ -120,8 +120,19 @@ TS 38.212 section 5.4.1.1 into the job's store slot in codeword order: codeword 
 d receives accumulator position k where d = J(k), J(k) = P(floor(32k/N)) N/32 + (k mod
 N/32). A position never written gets 0 when punctured (k < N - E) and +31 when shortened
 (k >= E). For N up to 256 two positions of one 16-LLR store row can fall in one bank, so
-the drain takes up to two cycles per row. Rate recovery also reports whether every
-recovered LLR of the slot is zero.
+the drain takes up to two cycles per row.
+
+4.4 Empty slots
+---------------
+
+Rate recovery counts the nonzero LLRs of the slot at the received positions, which are
+every position for repetition, k >= N - E for puncturing and k < E for shortening. The
+count is taken on the final accumulator values, after the saturating sums and the linked
+buffer, so a repeated LLR that sums to 0 does not count. A slot with fewer than K nonzero
+received LLRs is empty. An empty slot completes as not found without a BP or SCL decode,
+and an all-zero slot is one case of it. Fewer than K nonzero values cannot determine K
+bits, and a decoder would return a word that agrees with them by construction, which for
+PBCH can be a valid codeword such as all zeros.
 
 5. Code construction
 ====================
@@ -206,7 +217,7 @@ child's codeword-domain partial sum beta_i is 0, and b - a when it is 1, saturat
 ---------------------
 
 The decoder keeps up to L paths in slots 0 to L - 1. A job starts with one path in slot 0,
-metric 0, and an offset register OFS = 0. A decision that disagrees with the hard decision of
+metric 0, an offset register OFS = 0 and a list capacity C = L. A decision that disagrees with the hard decision of
 its LLR alpha adds abs(alpha) to the path's metric. Every metric update of the live paths
 computes, for path p with cost D,
 
@@ -222,8 +233,9 @@ normalization is added back.
 -------------------------
 
 A split step gives every live path p two candidates with indices 2p (keep) and 2p + 1
-(the alternative), each with value min(1023, M_p - OFS + D). The sorter returns the L
-smallest valid candidates ordered by (value, index), so ties go to the lower index.
+(the alternative), each with value min(1023, M_p - OFS + D). The sorter returns the
+smallest valid candidates ordered by (value, index), so ties go to the lower index, and
+min(C, number of valid candidates) of them survive.
 Survivor j takes slot j, copies its parent's decided bits, partial sums, LLR pointers and
 CRC state, applies its own decision, and takes the candidate value as its metric; OFS
 becomes the value of survivor 0. Every split step is one sort.
@@ -264,8 +276,11 @@ payload bits of the leaf are folded: for PBCH, and for DCI bits 0 to 7, a mismat
 path; for DCI bits 8 to 23, a mismatch with accumulator bit t XOR RNTI_r[23 - t] clears alive
 bit r, and the path dies when its mask is empty. The interleaver places every parity bit after
 the payload bits that it covers, so this equals a check at the bit. A killed path leaves its
-slot invalid, the sorter ignores it, and OFS is unchanged. When no path is left the job ends
-at once as not found.
+slot invalid, the sorter ignores it, and OFS is unchanged. Every path that was live before
+the check and is killed at it lowers C by one for the rest of the job, so k kills at one leaf
+lower C by k. No later split refills the slot of a killed path, so the parity bits checked
+before the end test the paths instead of choosing among them. PBCH follows the same rule.
+When no path is left the job ends at once as not found.
 
 6.7 Final selection
 -------------------
@@ -438,7 +453,7 @@ write clients are records and UCI output.
 --------------------------------------
 
 The scheduler starts rate recovery with a slot, the buffer addresses, E, log2 N, K and the
-link flag, and receives a done with the read status and the all-zero flag. A start stays
+link flag, and receives a done with the read status and the empty flag of section 4.4. A start stays
 offered until it is taken, also when its job is aborted meanwhile, and a job's result leaves
 the scheduler only after the done of every start it was given, so no LLR read of a reported
 job is in flight. Rate recovery writes store rows (slot, row, 96 data bits). Each engine

@@ -494,9 +494,12 @@ admits.
 
 A DCI candidate is decoded with the list size, BP settings and termination mode of its
 descriptor, and each of its RNTIs is tried. PBCH jobs use CRC24C without leading ones
-and without RNTI scrambling, and their payload A = 32. A decode job whose recovered
-LLRs are all zero completes as not found without running an engine, because an all-zero
-codeword passes the PBCH CRC (a blanked occasion).
+and without RNTI scrambling, and their payload A = 32. A decode job whose slot has fewer
+than K nonzero recovered LLRs at positions that are neither punctured nor shortened
+completes as not found without running an engine (an empty slot). Such a slot cannot
+determine K bits, and a decode of it could report a codeword that agrees with it by
+construction, for example the all-zero PBCH codeword of a blanked occasion. An all-zero
+slot is empty.
 
 5.2 Records
 -----------
@@ -702,7 +705,7 @@ Fields that do not apply are 0. A record without ``FOUND`` has ``RNTI``, ``RNTI_
 ``PAYLOAD`` 0, payload bits at and above A are 0, and ``METRIC`` is 0 unless SCL reported
 the payload. ``METRIC`` is the reported path's metric with every normalization offset of
 its decode added back, saturated at 1023. ``ENGINE`` is 0 when a decode job ended outside
-an engine (a read error or an all-zero slot), and in every record of a UCI job, a rejected
+an engine (a read error or an empty slot), and in every record of a UCI job, a rejected
 descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the job's
 finished BP pass, which a later SCL decode keeps, and a BP pass that ended in a second
 store error reports 0 and not run.
