@@ -65,15 +65,16 @@ class Job:
     def expected(self):
         """(err, slot LLRs or None, empty) from the model.
 
-        The empty flag follows the rule of the specification: fewer than K
-        nonzero LLRs at positions that are neither punctured nor shortened.
+        The model's empty flag is also checked against the rule of the
+        specification, fewer than K nonzero LLRs at positions that are
+        neither punctured nor shortened, counted here on the slot.
         """
         for err in (self.primary_err, self.link_err if self.linked is not None else RESP_OKAY):
             if err != RESP_OKAY:
                 return err, None, None
-        llr, _ = model.recover(self.primary, self.k, self.n, self.linked)
-        empty = self.received_nonzero() < self.k
-        return RESP_OKAY, [int(value) for value in llr], empty
+        llr, empty = model.recover(self.primary, self.k, self.n, self.linked)
+        assert bool(empty) == (self.received_nonzero() < self.k), "model empty flag off the rule"
+        return RESP_OKAY, [int(value) for value in llr], bool(empty)
 
 
 @dataclass
