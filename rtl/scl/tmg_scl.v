@@ -98,6 +98,27 @@ module tmg_scl (
   output wire internal_err_pulse;
   output wire busy;
 
+  // ===========================================================================
+  // Build sizes
+  // ===========================================================================
+  // A size that the engine cannot build instantiates a module that does not
+  // exist, so every tool stops at elaboration with the fault in its name.
+  // The sorter's list-size input names lists up to 2^(2^w - 1), which fills
+  // its outputs only at 2 and 8 paths. The table rows and the channel array
+  // need N of at least 2 * PES, and a store slot holds N up to 512.
+  localparam LIST_SUPPORTED = ((LIST_MAX == 2) || (LIST_MAX == 8)) &&
+      (2 * LIST_MAX <= SORT_IN) && (LIST_MAX <= SORT_OUT);
+  localparam LOG2N_SUPPORTED = (NMAX_DEC >= 2 * PES) && (NMAX_DEC <= ROWS_PER_SLOT * ROW_LLRS);
+
+  generate
+    if (!LIST_SUPPORTED) begin : g_unsupported_list_max
+      tmg_unsupported_scl_list_max u_unsupported ();
+    end
+    if (!LOG2N_SUPPORTED) begin : g_unsupported_log2n_max
+      tmg_unsupported_scl_log2n_max_dec u_unsupported ();
+    end
+  endgenerate
+
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_LOAD = 3'd1;
   localparam [2:0] STATE_DECODE = 3'd2;

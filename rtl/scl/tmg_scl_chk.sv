@@ -21,6 +21,7 @@ module tmg_scl_chk #(
     input logic                           job_valid,
     input logic                           job_ready,
     input logic [                   90:0] job_fields,
+    input logic                           start,
     input logic                           ld_req_valid,
     input logic                           ld_req_ready,
     input logic [                    7:0] ld_req_fields,
@@ -45,6 +46,10 @@ module tmg_scl_chk #(
     input logic                           rate0_finish,
     input logic                           finishing,
     input logic [              PATHS-1:0] slot_valid,
+    // list capacity and leaf checks
+    input logic [                    3:0] capacity,
+    input logic                           leaf_done,
+    input logic [              PATHS-1:0] kill_mask,
     // sorter at its use
     input logic                           sort_valid,
     input logic [         LANES*PM_W-1:0] sort_in_metric,
@@ -190,6 +195,58 @@ module tmg_scl_chk #(
   rate0_after_list :
   assert property (@(posedge clk) rate0_finish |-> !$past(finishing))
   else $error("Rate-0 finish in the cycle after the list was finishing");
+
+  // ===========================================================================
+  // List capacity
+  // ===========================================================================
+  // The capacity is set at the start of a job and afterwards only falls, by
+  // the number of live paths that a leaf check kills, two edges after the
+  // check. A sort keeps min(capacity, valid candidates) survivors from slot 0.
+  logic [3:0] live_count;
+  logic [3:0] kill_count;
+  logic [3:0] candidate_count;
+  logic       check_q;
+  logic [3:0] capacity_q;
+  logic [3:0] after_kills_q;
+  logic [3:0] after_kills_qq;
+  logic [3:0] survivors_q;
+
+  assign live_count      = 4'($countones(slot_valid));
+  assign kill_count      = 4'($countones(slot_valid & kill_mask));
+  assign candidate_count = 4'($countones(sort_out_mask));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) check_q <= 1'b0;
+    else check_q <= leaf_done && !start;
+    capacity_q     <= capacity;
+    after_kills_q  <= capacity - kill_count;
+    after_kills_qq <= after_kills_q;
+    survivors_q    <= (capacity < candidate_count) ? capacity : candidate_count;
+  end
+
+  live_within_capacity :
+  assert property (@(posedge clk) live_count <= capacity)
+  else $error("more live paths than the list capacity");
+
+  capacity_never_rises :
+  assert property (@(posedge clk) !start |=> capacity <= capacity_q)
+  else $error("list capacity rose within a job");
+
+  capacity_only_at_kills :
+  assert property (@(posedge clk) (!start && !check_q) |=> capacity == capacity_q)
+  else $error("list capacity changed away from a leaf check");
+
+  capacity_falls_by_kills :
+  assert property (@(posedge clk) (leaf_done && !start) ##1 !start |=> capacity == after_kills_qq)
+  else $error("list capacity did not fall by the kills of the leaf check");
+
+  survivors_fill_capacity :
+  assert property (@(posedge clk) sort_valid |=> live_count == survivors_q)
+  else $error("survivors of a sort differ from min(capacity, valid candidates)");
+
+  survivors_from_first_slot :
+  assert property (@(posedge clk) sort_valid |=> (slot_valid & (slot_valid + 1'b1)) == '0)
+  else $error("survivors of a sort leave a slot free below a live one");
 
   // ===========================================================================
   // Sorter outputs at their use

@@ -61,6 +61,7 @@ module tmg_scl_list #(
   localparam [PM_W-1:0] METRIC_MAX = {PM_W{1'b1}};
   localparam [PATH_W-1:0] FIRST_ENTRY = {PATH_W{1'b0}};
   localparam integer SORT_LIST_W = $clog2($clog2(PATHS) + 1);
+  localparam integer CAPACITY_W = 4;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_RUN = 3'd1;
@@ -412,11 +413,59 @@ module tmg_scl_list #(
   integer slot;
   localparam [PATH_W-1:0] PATH_ONE = 1;
 
+  // ===========================================================================
+  // List capacity
+  // ===========================================================================
+  // A killed path takes its slot with it for the rest of the job, so a split
+  // keeps at most capacity_reg survivors, the first ones of the sorter's
+  // order. The kills of a check are counted in the next cycle, away from the
+  // check's own path; the next sort is at least four cycles later.
+  reg     [     PATHS-1:0] killed_reg;
+  reg     [CAPACITY_W-1:0] capacity_reg;
+  reg     [CAPACITY_W-1:0] kill_count;
+  reg     [     PATHS-1:0] capacity_allows;
+  integer                  kill_slot;
+  integer                  allow_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      killed_reg <= {PATHS{1'b0}};
+    end else if ((state_reg == STATE_CHECK) && kill_valid) begin
+      killed_reg <= valid_reg & kill_mask;
+    end else begin
+      killed_reg <= {PATHS{1'b0}};
+    end
+  end
+
+  always @(*) begin
+    kill_count = {CAPACITY_W{1'b0}};
+    for (kill_slot = 0; kill_slot < PATHS; kill_slot = kill_slot + 1) begin
+      kill_count = kill_count + {{(CAPACITY_W - 1) {1'b0}}, killed_reg[kill_slot]};
+    end
+  end
+
+  always @(posedge clk) begin
+    // Reset leaves one live slot, as in valid_reg
+    if (!rst_n) begin
+      capacity_reg <= {{(CAPACITY_W - 1) {1'b0}}, 1'b1};
+    end else if (start) begin
+      capacity_reg <= list_size[CAPACITY_W-1:0];
+    end else begin
+      capacity_reg <= capacity_reg - kill_count;
+    end
+  end
+
+  always @(*) begin
+    for (allow_slot = 0; allow_slot < PATHS; allow_slot = allow_slot + 1) begin
+      capacity_allows[allow_slot] = (allow_slot[CAPACITY_W-1:0] < capacity_reg);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || start) begin
       valid_reg <= {{(PATHS - 1) {1'b0}}, 1'b1};
     end else if (sorted) begin
-      valid_reg <= sorter_mask;
+      valid_reg <= sorter_mask & capacity_allows;
     end else if ((state_reg == STATE_CHECK) && kill_valid) begin
       valid_reg <= valid_reg & ~kill_mask;
     end
