@@ -14,6 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from unit_harness import reset, start_clock, to_int
 from tmg_model import chains, codecon, crc, ratercv, scl_fixed
+from tmg_model.codecon import SCRAMBLED_FROM
 from tmg_model.construct import encode, select_n
 from tmg_model.ratematch import rate_match
 
@@ -65,6 +66,8 @@ class Job:
     name: str = ""
     result: dict = field(default_factory=dict)
     events: list = field(default_factory=list)
+    check_cycles: list = field(default_factory=list)
+    result_cycle: int = None
 
     @property
     def A(self):
@@ -139,6 +142,53 @@ def pbch_job(rng, list_size, snr_db=None, slot=0, name=""):
     return job.prepare()
 
 
+def noise_job(rng, K, E, list_size, rnti_count=4, slot=0, name=""):
+    """A DCI candidate that carries no codeword: every LLR byte is drawn
+    uniformly from -128 to 127."""
+    log2n = select_n(K, E, 9).bit_length() - 1
+    llr6, _ = ratercv.recover(rng.integers(-128, 128, E), K, 1 << log2n)
+    rntis = [int(v) for v in rng.choice(0x10000, size=rnti_count, replace=False)]
+    job = Job(JOB_DCI, log2n, K, E, list_size, rntis, llr6, slot=slot, name=name)
+    job.sent_payload = None
+    job.sent_index = None
+    return job.prepare()
+
+
+def find_jobs(make, accept, count, first_seed, attempts=400):
+    """The first count jobs made by make(rng) from seeds first_seed onwards
+    for which accept(job) holds."""
+    found = []
+    for seed in range(first_seed, first_seed + attempts):
+        job = make(np.random.default_rng(seed))
+        if accept(job):
+            job.name = f"{job.name} seed {seed}"
+            found.append(job)
+            if len(found) == count:
+                return found
+    raise AssertionError(f"{len(found)} of {count} jobs found in {attempts} seeds")
+
+
+def scrambled_leaves(tables):
+    """Leaves, by start position, that hold an RNTI-scrambled parity bit."""
+    positions = [int(tables.info_positions[j]) for j in np.flatnonzero(tables.is_crc)
+                 if tables.index[j] >= SCRAMBLED_FROM]
+    return sorted({leaf.start for leaf in scl_fixed.plan_leaves(tables.frozen)
+                   for position in positions
+                   if leaf.start <= position < leaf.start + leaf.size})
+
+
+def kill_leaves(job):
+    """Leaves, by start position, at which the model kills a live path."""
+    return sorted({event.leaf.start for event in job.expected.trace if event.kind == "kill"})
+
+
+def decodes_sent(job):
+    expected = job.expected
+    return (job.sent_payload is not None and expected.found
+            and np.array_equal(expected.payload, job.sent_payload)
+            and (job.job_type != JOB_DCI or expected.rnti_index == job.sent_index))
+
+
 def first_parity_leaf(tables):
     entry = int(np.flatnonzero(tables.is_crc)[0])
     position = tables.info_positions[entry]
@@ -201,6 +251,7 @@ class SclBench:
         self.before_valid = 0
         self.before_alive = [0] * PATHS
         self.internal_errors = 0
+        self.capacity_due = None
 
     async def start(self):
         dut = self.dut
@@ -359,6 +410,7 @@ class SclBench:
             "payload": to_int(dut.res_payload),
         }
         self.result_cycle = self.cycle
+        job.result_cycle = self.cycle
         await FallingEdge(dut.clk)
         dut.res_ready.value = 0
         return job.result
@@ -398,7 +450,8 @@ class SclBench:
 
         A sort is seen in the cycle of u_list.sort_event, when the survivors
         are in the slot registers. A check is seen in the cycle after
-        u_track.kill_valid, when the kills and cleared alive bits are in.
+        u_track.kill_valid, when the kills and cleared alive bits are in, and
+        its capacity one cycle later.
         """
         dut = self.dut
         check_next = False
@@ -407,6 +460,11 @@ class SclBench:
             await ReadOnly()
             if dut.internal_err_pulse.value == 1:
                 self.internal_errors += 1
+            if self.capacity_due is not None:
+                job, number = self.capacity_due
+                kind, paths, _ = job.events[number]
+                job.events[number] = (kind, paths, to_int(dut.u_list.capacity_reg))
+                self.capacity_due = None
             check = check_next
             check_next = dut.u_track.kill_valid.value == 1
             if self.current is None:
@@ -429,7 +487,8 @@ class SclBench:
                     candidate = (index >> (4 * slot)) & 0xF
                     source = (origin >> (PATH_W * slot)) & ((1 << PATH_W) - 1)
                     paths.append((slot, candidate >> 1, candidate, metrics[slot], alive[source]))
-                self.current.events.append(("sort", tuple(paths)))
+                self.current.events.append(("sort", tuple(paths),
+                                            to_int(dut.u_list.capacity_reg)))
                 self.before_valid = valid
                 self.before_alive = [alive[(origin >> (PATH_W * s)) & ((1 << PATH_W) - 1)]
                                      for s in range(PATHS)]
@@ -438,11 +497,16 @@ class SclBench:
                                if (self.before_valid >> s) & 1 and not (valid >> s) & 1)
                 paths = tuple((s, s, -1, metrics[s], alive[s]) for s in range(PATHS)
                               if (valid >> s) & 1)
+                kind = None
                 if killed:
-                    self.current.events.append(("kill", paths))
+                    kind = "kill"
                 elif any((valid >> s) & 1 and alive[s] != self.before_alive[s]
                          for s in range(PATHS)):
-                    self.current.events.append(("mask", paths))
+                    kind = "mask"
+                if kind is not None:
+                    self.current.events.append((kind, paths, None))
+                    self.capacity_due = (self.current, len(self.current.events) - 1)
+                self.current.check_cycles.append(self.cycle)
                 self.before_valid = valid
                 self.before_alive = alive
 
@@ -454,19 +518,21 @@ def model_events(job):
     out = []
     for event in job.expected.trace:
         paths = tuple((p.slot, p.parent, p.candidate, p.metric, p.alive) for p in event.paths)
-        out.append((event.kind, paths))
+        out.append((event.kind, paths, event.capacity))
     return out
 
 
 def coverage(jobs):
     """Outcome and list-event counts of a set of jobs, from the model."""
     counts = {"jobs": len(jobs), "found": 0, "not_found": 0, "early_stop": 0, "sort": 0,
-              "kill": 0, "mask": 0}
+              "kill": 0, "mask": 0, "short_list": 0}
     for job in jobs:
         counts["found" if job.expected.found else "not_found"] += 1
         counts["early_stop"] += int(job.expected.early_stop)
         for event in job.expected.trace:
             counts[event.kind] += 1
+        counts["short_list"] += int(job.expected.found and
+                                    min(job.expected.capacity, default=0) < job.list_size)
     return counts
 
 

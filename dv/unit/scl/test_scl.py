@@ -6,8 +6,10 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import LogicArray
 
-from scl_env import (LIST_MAX, LIST_SIZES, PBCH_FITS, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, SclBench,
-                     check_job, code_fits, coverage, dci_job, kill_job, pbch_job, random_dci_job)
+from scl_env import (LIST_MAX, LIST_SIZES, PBCH_FITS, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK,
+                     SclBench, check_job, code_fits, coverage, dci_job, decodes_sent, find_jobs,
+                     kill_job, kill_leaves, noise_job, pbch_job, random_dci_job, scrambled_leaves)
+from tmg_model import scl_fixed
 from unit_harness import Watchdog
 
 # Cycle limits: one job at N = 512 and L = 8 takes about 1,000 cycles after its
@@ -186,6 +188,137 @@ async def test_kill_first_crc(dut, list_size):
     errors = check_job(job, dut._log)
     assert not errors, errors
     assert job.events[-1][0] == "kill" and job.events[-1][1] == ()
+
+
+# ---------------------------------------------------------------------------
+# List capacity
+# ---------------------------------------------------------------------------
+# K = 64 and E = 108 put the 16 RNTI-scrambled parity bits of a DCI in
+# several leaves with splits between them.
+SPREAD_K = 64
+SPREAD_E = 108
+# The leaves left after an emptying check would take hundreds of cycles, and
+# an empty list is reported within a few cycles of its last check.
+EMPTY_END_CYCLES = 16
+
+
+async def run_checked(dut, bench, jobs):
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
+
+
+def sent_word_seen(job):
+    """The engine's own result against the word that was sent."""
+    payload = sum(int(bit) << i for i, bit in enumerate(job.sent_payload))
+    return (job.result["status"] == ST_OK and job.result["found"] == 1
+            and job.result["payload"] == payload
+            and job.result["rnti_index"] == (job.sent_index or 0))
+
+
+@cocotb.test()
+@cocotb.parametrize(list_size=[1, 2, 4, 8])
+async def test_capacity_empty(dut, list_size):
+    """Noise candidates whose capacity falls at the kills of one leaf and
+    whose list is empty after a later one: not found at once."""
+    rng = np.random.default_rng(80 + list_size)
+    bench = SclBench(dut, rng, store_stall=0.0, result_stall=0.0)
+    await bench.start()
+
+    def falls_then_empty(job):
+        kills = [event for event in job.expected.trace if event.kind == "kill"]
+        return (job.expected.early_stop and bool(kills) and kills[-1].paths == ()
+                and (list_size == 1 or len(kills) >= 2))
+
+    jobs = find_jobs(lambda r: noise_job(r, SPREAD_K, SPREAD_E, list_size,
+                                         name=f"noise L={list_size}"),
+                     falls_then_empty, 3, 800 + 100 * list_size)
+    await run_checked(dut, bench, jobs)
+    for job in jobs:
+        last_leaf = scl_fixed.plan_leaves(job.tables.frozen)[-1]
+        assert job.expected.trace[-1].leaf != last_leaf, job.name
+        assert job.result["status"] == ST_NOT_FOUND, (job.name, job.result)
+        delay = job.result_cycle - job.check_cycles[-1]
+        dut._log.info("%s: result %d cycles after the check that emptied the list",
+                      job.name, delay)
+        assert delay <= EMPTY_END_CYCLES, (job.name, delay)
+
+
+@cocotb.test()
+@cocotb.parametrize(list_size=[2, 4, 8])
+async def test_capacity_short_list(dut, list_size):
+    """Sent DCIs in noise that end with fewer live paths than L, because
+    kills took their slots, and still decode the word that was sent."""
+    rng = np.random.default_rng(90 + list_size)
+    bench = SclBench(dut, rng)
+    await bench.start()
+
+    def short_and_sent(job):
+        return (decodes_sent(job) and job.expected.capacity[-1] < list_size
+                and len(job.expected.trace[-1].paths) < list_size)
+
+    jobs = find_jobs(lambda r: dci_job(r, K=SPREAD_K, E=SPREAD_E, list_size=list_size,
+                                       snr_db=float(r.uniform(-4.0, 0.0)), rnti_count=4,
+                                       name=f"short L={list_size}"),
+                     short_and_sent, 3, 1000 + 100 * list_size)
+    await run_checked(dut, bench, jobs)
+    for job in jobs:
+        assert sent_word_seen(job), (job.name, job.result)
+
+
+@cocotb.test()
+@cocotb.parametrize(list_size=[2, 4, 8])
+async def test_kills_several_leaves(dut, list_size):
+    """K = 64, E = 108, four RNTIs: kills at more than one leaf, on noise
+    candidates and on sent DCIs in noise."""
+    rng = np.random.default_rng(100 + list_size)
+    bench = SclBench(dut, rng)
+    await bench.start()
+
+    def several(job):
+        return len(kill_leaves(job)) >= 2
+
+    noise = find_jobs(lambda r: noise_job(r, SPREAD_K, SPREAD_E, list_size,
+                                          name=f"noise L={list_size}"),
+                      several, 2, 1400 + 100 * list_size)
+    sent = find_jobs(lambda r: dci_job(r, K=SPREAD_K, E=SPREAD_E, list_size=list_size,
+                                       snr_db=float(r.uniform(-4.0, 0.0)), rnti_count=4,
+                                       name=f"sent L={list_size}"),
+                     several, 2, 1800 + 100 * list_size)
+    jobs = noise + sent
+    assert len(scrambled_leaves(jobs[0].tables)) >= 2, scrambled_leaves(jobs[0].tables)
+    await run_checked(dut, bench, jobs)
+
+
+@cocotb.test()
+@cocotb.parametrize(list_size=[1, 2, 4, 8])
+async def test_pbch_kills(dut, list_size):
+    """PBCH in noise with kills: sent words decoded from a shortened list
+    and, from L = 2 on, a list that ends empty."""
+    rng = np.random.default_rng(110 + list_size)
+    bench = SclBench(dut, rng)
+    await bench.start()
+
+    def make(r):
+        return pbch_job(r, list_size, snr_db=float(r.uniform(-14.0, -9.0)),
+                        name=f"pbch L={list_size}")
+
+    def killed_and_sent(job):
+        if list_size == 1:
+            return decodes_sent(job)
+        return decodes_sent(job) and job.expected.capacity[-1] < list_size
+
+    def emptied(job):
+        return job.expected.early_stop and bool(kill_leaves(job))
+
+    sent = find_jobs(make, killed_and_sent, 2, 2400 + 100 * list_size)
+    empty = find_jobs(make, emptied, 1, 2800 + 100 * list_size)
+    jobs = sent + empty
+    await run_checked(dut, bench, jobs)
+    for job in sent:
+        assert sent_word_seen(job), (job.name, job.result)
+    assert jobs[-1].result["status"] == ST_NOT_FOUND, jobs[-1].result
 
 
 # ---------------------------------------------------------------------------
