@@ -332,19 +332,26 @@ The engine's sizes follow two macros of the shared definitions, so one RTL build
 shipped engine and the reduced engine that the layout takes. The macros are given in the
 following table.
 
-=====================  =======  =======  ===================================================
-Macro                  Shipped  Layout   Sizes that follow it
-=====================  =======  =======  ===================================================
-``TMG_LIST_MAX``       8        2        Paths (PE lanes, leaf units, list slots, partial
-                                         sums, decided bits, CRC states), path index width,
-                                         sorter lanes (two per path)
-``TMG_LOG2N_MAX_DEC``  9        7        Channel array (N/16 rows), path LLR blocks (stages 1
-                                         to log2 N - 1), partial-sum stages, frozen set
-=====================  =======  =======  ===================================================
+=====================  =======  =======  ========  ==========================================
+Macro                  Shipped  Layout   Accepted  Sizes that follow it
+=====================  =======  =======  ========  ==========================================
+``TMG_LIST_MAX``       8        2        2, 8      Paths (PE lanes, leaf units, list slots,
+                                                   partial sums, decided bits, CRC states),
+                                                   path index width, sorter lanes (two per
+                                                   path)
+``TMG_LOG2N_MAX_DEC``  9        7        7 to 9    Channel array (N/16 rows), path LLR blocks
+                                                   (stages 1 to log2 N - 1), partial-sum
+                                                   stages, frozen set
+=====================  =======  =======  ========  ==========================================
 
-``TMG_LIST_MAX`` must be 2 or 8, because the sorter accepts no other list maximum. A reduced
-engine decodes list sizes up to ``TMG_LIST_MAX`` and N up to 2^``TMG_LOG2N_MAX_DEC``, and a
-job beyond either must not be offered to it. Its ports keep the shipped widths. The unit run
+A value outside the accepted range stops elaboration in lint, the synthesis elaboration check
+and the simulator, because the engine then instantiates a module that does not exist
+(``tmg_unsupported_scl_list_max`` or ``tmg_unsupported_scl_log2n_max_dec``). The list-size
+input of the sorter names lists up to 2^(2^w - 1) with w bits, which matches its outputs only
+at 2 and 8 paths. The table rows and the channel array need N of at least two windows of 64
+LLRs, and a store slot holds N up to 512. A reduced engine decodes list sizes up to
+``TMG_LIST_MAX`` and N up to 2^``TMG_LOG2N_MAX_DEC``, and a job beyond either must not be
+offered to it. Its ports keep the shipped widths. The unit run
 ``scl_reduced`` runs the unit testbench on the layout's sizes.
 
 10. tmg_sorter
