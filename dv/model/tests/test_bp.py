@@ -306,7 +306,8 @@ def replay_termination(trace, K, settings):
         noprog = 0 if t == 1 or it.flips < min(flips_seen) else noprog + 1
         flips_seen.append(it.flips)
         info_history.append(it.u)
-        crc = it.crc_pass != 0
+        # a CRC pass counts only with the G-matrix test or an unchanged word
+        crc = it.crc_pass != 0 and (it.g_pass or (t > 1 and it.flips == 0))
         if settings.term == bp.TERM_CRC and crc:
             return bp.CLASS_RESOLVED, t
         if settings.term != bp.TERM_CRC and crc and it.g_pass:
@@ -381,7 +382,48 @@ def test_crc_mode_may_resolve_without_g():
     row = int(earlier[0])
     result = bp.bp_decode(slot[row], tables, [RNTI], settings=loose)
     assert result.found and not result.trace[-1].g_pass
+    assert result.trace[-1].flips == 0 and result.iters > 1
     assert result.iters == crc_only.iters[row]
+
+
+def test_crc_pass_counts_only_with_g_or_an_unchanged_word():
+    """Iterations whose CRC passes while G fails and the word changed go on.
+
+    The rule before this one resolved at the first CRC pass in CRC mode.
+    """
+    rng = np.random.default_rng(SEED + 8)
+    tables = dci_tables(40, 216)
+    loose = bp.BpSettings(term=bp.TERM_CRC, iter_cap=30, scale=12, shift=1, stable=0, osc=0,
+                          noprog=0)
+    passed_over = 0
+    for snr in (-1.0, 0.0, 1.0):
+        _, slot = noisy_slots(tables, 40, 216, snr, 60, rng)
+        for row in range(slot.shape[0]):
+            result = bp.bp_decode(slot[row], tables, [RNTI], settings=loose)
+            for it in result.trace[:-1]:
+                assert not (it.crc_pass and (it.g_pass or (it.t > 1 and it.flips == 0)))
+                passed_over += it.crc_pass != 0
+            last = result.trace[-1]
+            if result.found:
+                assert last.crc_pass and (last.g_pass or (last.t > 1 and last.flips == 0))
+    assert passed_over > 0, "no CRC pass without G or an unchanged word in the sample"
+
+
+def test_first_iteration_is_never_unchanged():
+    """A word whose CRC passes at t = 1 while G fails resolves at t = 2 at the earliest."""
+    rng = np.random.default_rng(SEED + 9)
+    tables = dci_tables(40, 216)
+    _, slot = noisy_slots(tables, 40, 216, 4.0, 200, rng)
+    u, x = bp.bp_core_batch(slot, tables.frozen, tables.n_log, 12, 1)
+    g_pass = (construct.polar_transform(u[0]) == x[0]).all(axis=-1)
+    targets = bp._targets(tables, [RNTI])
+    rows = [row for row in np.flatnonzero(~g_pass)
+            if bp.crc_test(u[0, row, tables.info_positions], tables, targets)]
+    assert rows, "no word with its CRC passing before G at t = 1"
+    for row in rows:
+        result = bp.bp_decode(slot[row], tables, [RNTI], term=bp.TERM_CRC, scale=12, shift=0)
+        assert result.trace[0].crc_pass and not result.trace[0].g_pass
+        assert result.trace[0].flips == tables.K and result.iters > 1
 
 
 def test_rnti_index_is_the_lowest_passing():

@@ -222,6 +222,11 @@ def extract_payload(info_bits, tables):
     return payload, decided
 
 
+def qualified(g_pass, unchanged):
+    """A CRC pass counts only for a word that passed a test independent of the CRC."""
+    return g_pass | unchanged
+
+
 # ---------------------------------------------------------------------------
 # Termination counters
 # ---------------------------------------------------------------------------
@@ -244,9 +249,10 @@ class Termination:
             self.noprog += 1
         self.min_flips = flips if self.min_flips is None else min(self.min_flips, flips)
 
-    def decide(self, t, g_pass, crc_pass):
+    def decide(self, t, g_pass, crc_pass, flips):
         """Class at iteration t, or None to go on."""
         s = self.settings
+        crc_pass = crc_pass and qualified(g_pass, t > 1 and flips == 0)
         if s.term == TERM_CRC:
             resolved = crc_pass
         else:
@@ -341,7 +347,7 @@ def bp_decode(llr6, tables, rntis=(), settings=None, **overrides):
         crc_pass = crc_test(bits, tables, targets)
         trace.append(BpIteration(t, u, x, flips, g_pass, crc_pass))
         rules.update(t, flips, repeats)
-        cls = rules.decide(t, g_pass, crc_pass != 0)
+        cls = rules.decide(t, g_pass, crc_pass != 0, flips)
         if cls is not None:
             break
 
@@ -506,6 +512,7 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
             noprog = np.where(flips < min_flips, 0, noprog + 1)
             min_flips = np.minimum(min_flips, flips)
 
+        crc_pass = crc_pass & qualified(g_pass, (t > 1) & (flips == 0))
         resolved = crc_pass if settings.term == TERM_CRC else (g_pass & crc_pass)
         converged = ~resolved & (
             ((settings.term == TERM_G) & g_pass)
