@@ -7,6 +7,7 @@ import pytest
 from tmg_model import bp, chains, channel, crc, far, ratercv, scl_fixed
 
 SEED = 9100
+R = len(far.RNTIS)
 
 
 def popcount(value):
@@ -55,26 +56,50 @@ def test_crc_recount_of_info_words():
 
 
 def test_figures_hand_case():
-    entry = {"candidates": 4, "bp_iters": 40, "bp_words": 32, "bp_tests": 128,
-             "scl_words": 2, "scl_tests": 8, "bp_false": 0, "scl_false": 0}
+    entry = {"candidates": 4, "bp_iters": 40, "bp_words": 2, "scl_charge": 96,
+             "scl_late": 8, "scl_tests": 8, "bp_false": 0, "scl_false": 0}
     figures = far.figures(entry, final_bits=16)
-    assert figures["bp_words"] == 8.0
-    assert figures["bp_tests"] == 32.0
-    assert figures["bp_bound"] == 32.0 / 2 ** 24
-    assert figures["scl_bound"] == 2.0 / 2 ** 24
+    assert figures["bp_words"] == 0.5
+    assert figures["bp_estimate"] == 0.5 * R / 2 ** 24
+    assert figures["scl_estimate"] == 24 / 2 ** 24
+    assert figures["scl_late"] == 2 / 2 ** 24
     assert figures["scl_final"] == 2.0 / 2 ** 16
     assert figures["false"] == 0
 
 
-def test_verdict_fails_on_any_report():
-    clean = {"candidates": 10, "bp_false": 0, "scl_false": 0, "recount_errors": 0}
-    assert far.verdict({("awgn", 216, "crc"): clean})[0]
-    for field in ("bp_false", "scl_false", "recount_errors"):
-        entry = dict(clean, **{field: 1})
-        passed, reasons = far.verdict({("awgn", 216, "crc"): clean,
-                                       ("uniform", 864, "both"): entry})
-        assert not passed and len(reasons) == 1
-    assert not far.verdict({("awgn", 216, "crc"): dict(clean, candidates=0)})[0]
+def entry(count, **fields):
+    base = {"candidates": count, "bp_false": 0, "scl_false": 0, "recount_errors": 0,
+            "scl_charge": far.SCL_TARGET * count, "bp_words": count}
+    base.update(fields)
+    return base
+
+
+def test_verdict_fails_on_a_report_or_an_estimate_above_target():
+    # exactly at both targets passes
+    assert far.verdict({("awgn", 216, "crc"): entry(10)})[0]
+    assert far.verdict({("awgn", 216, "crc"): entry(10, scl_charge=0, bp_words=0)})[0]
+    for field, value in (("bp_false", 1), ("scl_false", 1), ("recount_errors", 1),
+                         ("scl_charge", far.SCL_TARGET * 10 + 1), ("bp_words", 11)):
+        passed, reasons = far.verdict({("awgn", 216, "crc"): entry(10),
+                                       ("uniform", 864, "both"): entry(10, **{field: value})})
+        assert not passed and len(reasons) == 1, (field, reasons)
+    assert not far.verdict({("awgn", 216, "crc"): entry(0)})[0]
+
+
+def test_targets():
+    assert far.SCL_TARGET * far.UNIT == 2.0 ** -19
+    assert far.BP_TARGET * far.UNIT == 2.0 ** -22
+
+
+@pytest.mark.parametrize("E", sorted(far.POINTS))
+def test_leaf_bits_cover_every_parity_bit_once(E):
+    tables = far.dci_tables(E)
+    bits, remaining = far.leaf_bits(tables)
+    leaves = scl_fixed.plan_leaves(tables.frozen)
+    assert sum(bits.values()) == far.CRC_BITS
+    assert remaining[leaves[0].start] == far.CRC_BITS
+    assert all(remaining[a.start] == remaining[b.start] + bits[a.start]
+               for a, b in zip(leaves, leaves[1:]))
 
 
 # ---------------------------------------------------------------------------
@@ -84,50 +109,94 @@ def scalar_bp_words(slot, tables, settings):
     result = bp.bp_decode(slot, tables, far.RNTIS, settings)
     words = set()
     for step in result.trace:
+        unchanged = step.t > 1 and step.flips == 0
+        if not (step.g_pass or unchanged):
+            continue
         if settings.term != bp.TERM_CRC and not step.g_pass:
             continue
         words.add(tuple(step.u[p] for p in tables.info_positions))
     return result.iters, len(words)
 
 
-def scalar_scl_tests(slot, tables):
-    """Paths and RNTI tests of the last CRC leaf, from the single-job trace."""
+def scalar_scl_counts(slot, tables):
+    """Charge in units of 2^-24 and the final-check pairs, from the single-job trace."""
     result = scl_fixed.decode_scl(slot, tables, far.LIST_SIZE, list(far.RNTIS))
+    _, remaining = far.leaf_bits(tables)
+    pairs = [1] * R
+    charge = R
+    for event in result.trace:
+        now = [sum(1 for path in event.paths if path.alive >> r & 1) for r in range(R)]
+        if event.kind == "sort":
+            entered = sum(max(0, new - old) for new, old in zip(now, pairs))
+            charge += entered << (far.CRC_BITS - remaining[event.leaf.start])
+        pairs = now
     last = int(tables.info_positions[-1])
     sorts = [event for event in result.trace if event.kind == "sort"
              and event.leaf.start <= last < event.leaf.start + event.leaf.size]
-    if not sorts:
-        return 0, 0
-    paths = sorts[-1].paths
-    return len(paths), sum(popcount(path.alive) for path in paths)
+    paths = sorts[-1].paths if sorts else ()
+    return charge, len(paths), sum(popcount(path.alive) for path in paths)
 
 
-@pytest.mark.parametrize("E", [216, 864])
+@pytest.mark.parametrize("E", sorted(far.POINTS))
 def test_counts_match_single_job_trace(E):
     tables = far.dci_tables(E)
     rng = np.random.default_rng(SEED + E)
-    slot = far.noise_candidates(far.AWGN, tables, 60, rng)
-    counts, final_bits = far.measure(slot, tables)
-    assert final_bits == 16
-
-    # some that reach the last CRC leaf and some that die before it
-    reached = np.flatnonzero(counts["crc"].scl_words > 0)
-    died = np.flatnonzero(counts["crc"].scl_words == 0)
-    assert reached.size and died.size
-    chosen = list(reached[:2]) + list(died[:1])
-
-    for job in chosen:
+    slot, empty = far.noise_candidates(far.AWGN, tables, 60, rng)
+    assert not empty.any()
+    counts, _ = far.measure(slot, empty, tables)
+    mode = counts["crc"]
+    for job in range(12):
         for name, settings in far.MODES.items():
             iters, words = scalar_bp_words(slot[job], tables, settings)
-            mode = counts[name]
-            assert mode.bp_iters[job] == iters
-            assert mode.bp_words[job] == words
-            assert mode.bp_tests[job] == words * len(far.RNTIS)
-        paths, tests = scalar_scl_tests(slot[job], tables)
-        assert counts["crc"].scl_words[job] == paths
-        assert counts["crc"].scl_tests[job] == tests
-    assert (counts["crc"].scl_words <= far.LIST_SIZE).all()
-    assert counts["crc"].recount_errors == 0
+            assert counts[name].bp_iters[job] == iters
+            assert counts[name].bp_words[job] == words
+        charge, paths, tests = scalar_scl_counts(slot[job], tables)
+        assert mode.scl_charge[job] == charge
+        assert mode.scl_words[job] == paths
+        assert mode.scl_tests[job] == tests
+    assert mode.recount_errors == 0
+
+
+@pytest.mark.parametrize("E", sorted(far.POINTS))
+def test_full_list_is_charged_l_r_2_24(E):
+    # The list fills before the first parity bit, so each of its L slots
+    # meets every CRC bit as a test for every RNTI.
+    tables = far.dci_tables(E)
+    slot, empty = far.noise_candidates(far.UNIFORM, tables, 200, np.random.default_rng(E))
+    counts = far.scl_counts(slot, tables, far.RNTIS)
+    normal = counts.late_charge == 0
+    assert normal.mean() > 0.9
+    assert (counts.charge[normal] == far.SCL_TARGET).all()
+
+
+def test_refilled_slots_exceed_the_target():
+    # A decoder that refills killed slots (the rule before the list capacity)
+    # spends parity bits on choosing paths; its charge must exceed L R 2^-24.
+    tables = far.dci_tables(216)
+    slot, _ = far.noise_candidates(far.AWGN, tables, 300, np.random.default_rng(SEED + 1))
+    decoder = far._CountingDecoder(slot, tables, far.LIST_SIZE, list(far.RNTIS))
+    original = decoder._crc
+
+    def refill(leaf, u):
+        original(leaf, u)
+        decoder.capacity[:] = far.LIST_SIZE
+    decoder._crc = refill
+    decoder.run()
+    assert decoder.charge.sum() > far.SCL_TARGET * slot.shape[0]
+    assert (decoder.late_charge > 0).any()
+
+
+def test_counting_decoder_leaves_results_unchanged():
+    tables = far.dci_tables(216)
+    rng = np.random.default_rng(SEED)
+    slot, _ = far.noise_candidates(far.UNIFORM, tables, 300, rng)
+    model = scl_fixed.decode_scl_batch(slot, tables, far.LIST_SIZE, list(far.RNTIS))
+    counts = far.scl_counts(slot, tables, far.RNTIS)
+    for name in ("found", "payload", "rnti_index", "metric", "early_stop", "internal_error",
+                 "capacity"):
+        assert np.array_equal(getattr(counts.result, name), getattr(model, name)), name
+    assert np.array_equal(counts.survivors, model.found)
+    assert (counts.tests <= counts.words * R).all()
 
 
 def test_narrowed_rnti_masks_are_counted():
@@ -135,33 +204,40 @@ def test_narrowed_rnti_masks_are_counted():
     # path can reach the last one with only some of its RNTIs alive.
     tables = far.dci_tables(108)
     _, slot = sent_candidates(tables, 60, 1, 1.0, np.random.default_rng(1))
-    final = far.scl_final(slot, tables, far.RNTIS)
-    assert final.final_bits == 4
-    reached = np.flatnonzero(final.words > 0)
+    counts = far.scl_counts(slot, tables, far.RNTIS)
+    assert counts.final_bits == 4
+    reached = np.flatnonzero(counts.words > 0)
     assert reached.size
-    for job in reached:
-        assert (final.words[job], final.tests[job]) == scalar_scl_tests(slot[job], tables)
-    assert (final.tests[reached] < final.words[reached] * len(far.RNTIS)).any()
+    for job in reached[:10]:
+        charge, paths, tests = scalar_scl_counts(slot[job], tables)
+        assert (counts.charge[job], counts.words[job], counts.tests[job]) == (charge, paths,
+                                                                              tests)
+    assert (counts.tests[reached] < counts.words[reached] * R).any()
 
 
-def test_final_check_decoder_leaves_results_unchanged():
-    tables = far.dci_tables(216)
-    rng = np.random.default_rng(SEED)
-    slot = far.noise_candidates(far.UNIFORM, tables, 300, rng)
-    model = scl_fixed.decode_scl_batch(slot, tables, far.LIST_SIZE, list(far.RNTIS))
-    final = far.scl_final(slot, tables, far.RNTIS)
-    for name in ("found", "payload", "rnti_index", "metric", "early_stop", "internal_error"):
-        assert np.array_equal(getattr(final.result, name), getattr(model, name)), name
-    assert np.array_equal(final.survivors, model.found)
-    assert (final.tests <= final.words * len(far.RNTIS)).all()
-
-
-def test_uniform_candidates_saturate():
+def test_noise_candidates():
     tables = far.dci_tables(864)
-    slot = far.noise_candidates(far.UNIFORM, tables, 50, np.random.default_rng(SEED))
-    assert slot.shape == (50, tables.N)
+    slot, empty = far.noise_candidates(far.UNIFORM, tables, 50, np.random.default_rng(SEED))
+    assert slot.shape == (50, tables.N) and not empty.any()
     assert np.abs(slot).max() == 31
     assert (np.abs(slot) == 31).mean() > 0.5
+    tables = far.dci_tables(216)
+    slot, empty = far.noise_candidates(far.AWGN, tables, 50, np.random.default_rng(SEED))
+    expected, _ = ratercv.recover(np.zeros((1, 216), dtype=np.int64), tables.K, tables.N)
+    assert slot.shape == (50, tables.N) and not empty.any()
+    assert not (slot == expected).all(axis=1).any()
+
+
+def test_empty_candidates_are_not_decoded():
+    tables = far.dci_tables(216)
+    slot, empty = far.noise_candidates(far.UNIFORM, tables, 6, np.random.default_rng(SEED))
+    empty = empty.copy()
+    empty[::2] = True
+    counts, _ = far.measure(slot, empty, tables)
+    for mode in counts.values():
+        assert not mode.scl_run[::2].any() and (mode.scl_charge[::2] == 0).all()
+        assert (mode.bp_iters[::2] == 0).all() and (mode.bp_words[::2] == 0).all()
+        assert mode.scl_run[1::2].all() and (mode.scl_charge[1::2] > 0).all()
 
 
 # ---------------------------------------------------------------------------
@@ -180,7 +256,8 @@ def test_real_dci_is_found_not_false():
     rng = np.random.default_rng(SEED + 1)
     payload, slot = sent_candidates(tables, 20, 2, 4.0, rng)
     modes = {"crc": far.BP_CRC, "off": None}
-    counts, _ = far.measure(slot, tables, modes=modes, sent=(payload, np.full(20, 2)))
+    empty = np.zeros(20, dtype=bool)
+    counts, _ = far.measure(slot, empty, tables, modes=modes, sent=(payload, np.full(20, 2)))
 
     with_bp = counts["crc"]
     assert (with_bp.bp_found | with_bp.scl_found).all()
@@ -190,7 +267,7 @@ def test_real_dci_is_found_not_false():
 
     scl_only = counts["off"]
     assert scl_only.scl_found.all() and not scl_only.false.any()
-    assert (scl_only.bp_tests == 0).all()
+    assert (scl_only.bp_words == 0).all()
     assert (scl_only.scl_words >= 1).all()
     assert (scl_only.scl_tests >= 1).all()
     assert with_bp.recount_errors == 0 and scl_only.recount_errors == 0
@@ -208,7 +285,7 @@ def test_recount_catches_a_lost_bp_report(monkeypatch):
         return result
 
     monkeypatch.setattr(far.bp, "bp_decode_batch", losing)
-    counts, _ = far.measure(slot, tables, modes={"crc": far.BP_CRC},
+    counts, _ = far.measure(slot, np.zeros(10, dtype=bool), tables, modes={"crc": far.BP_CRC},
                             sent=(payload, np.zeros(10, dtype=np.int64)))
     assert counts["crc"].recount_errors >= 10
 
@@ -221,7 +298,7 @@ def test_report_on_wrong_candidate_is_false():
 
     # the same DCIs declared as noise, then as sent to another RNTI
     for sent in (None, (payload, np.zeros(10, dtype=np.int64))):
-        counts, _ = far.measure(slot, tables, modes=modes, sent=sent)
+        counts, _ = far.measure(slot, np.zeros(10, dtype=bool), tables, modes=modes, sent=sent)
         for mode in counts.values():
             reported = mode.bp_found | mode.scl_found
             assert reported.all()

@@ -4,10 +4,11 @@
 """False-report measurement of DCI blind search on the bit-exact model.
 
 Candidates that carry no DCI are sent through the BP pass and, on a miss,
-through list-8 SCL, with four RNTIs each. Every candidate counts the distinct
-information words whose CRC an engine tested, once per RNTI, and the run
-fails when any candidate reports a DCI. Run ``python3 -m tmg_model.far
---help`` from dv/model.
+through list-8 SCL, with four RNTIs each. The run counts the reports seen
+and forms an upper estimate of the false-report rate of each engine from the
+CRC tests that the same decoders made. It fails on any report seen and on an
+estimate above its target. Run ``python3 -m tmg_model.far --help`` from
+dv/model.
 """
 
 import argparse
@@ -18,20 +19,20 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
-from . import bp, bp_target, crc, ratercv, scl_fixed
+from . import bp, bp_target, channel, crc, ratercv, scl_fixed
 from .construct import polar_transform
 
 # ---------------------------------------------------------------------------
-# Settings
+# Settings and targets
 # ---------------------------------------------------------------------------
 PAYLOAD = 40
 RNTIS = (0x4601, 0x1C2B, 0x8D37, 0xFFFF)
 LIST_SIZE = 8
 CRC_BITS = 24
-CHUNK = 1000
+CHUNK = 500
 
-# Es/N0 in dB where list-8 SCL reaches BLER 1e-3 (the BP target's crossings)
-POINTS = {216: -0.25, 864: -6.68}
+# Es/N0 in dB where list-8 SCL reaches BLER 1e-3 with K = 64
+POINTS = {108: 2.9, 216: -0.25, 864: -6.68}
 
 # BP descriptor fields of the BP target, registers at their reset values
 BP_CRC = bp.BpSettings(term=bp.TERM_CRC, iter_cap=20, scale=14)
@@ -42,26 +43,33 @@ AWGN = "awgn"
 UNIFORM = "uniform"
 SOURCES = (AWGN, UNIFORM)
 
-RUNS = {"long": 20_000, "short": 1_000}
+RUNS = {"long": 20_000, "short": 500}
+
+# Targets a candidate, in units of 2^-24: L R 2^-24 for SCL, 2^-22 for BP
+SCL_TARGET = LIST_SIZE * len(RNTIS)
+BP_TARGET = 4
+UNIT = 2.0 ** -CRC_BITS
 
 
 # ---------------------------------------------------------------------------
 # Candidates of noise alone
 # ---------------------------------------------------------------------------
 def noise_candidates(source, tables, count, rng):
-    """Store slots of candidates that carry no codeword.
+    """Store slots and empty flags of candidates that carry no codeword.
 
     AWGN is the demapper output for noise alone at the E's SCL BLER 1e-3
     point. UNIFORM draws every LLR byte uniformly from -128 to 127, so most
     of the slot sits at the 6-bit limit.
     """
     if source == AWGN:
-        return bp_target.noise_slot(tables, tables.E, POINTS[tables.E], count, rng)
-    if source == UNIFORM:
+        variance = 10.0 ** (-POINTS[tables.E] / 10.0)
+        received = rng.normal(0.0, np.sqrt(variance / 2.0), (count, tables.E))
+        llr = channel.quantize(2.0 * np.sqrt(2.0) * received / variance)
+    elif source == UNIFORM:
         llr = rng.integers(-128, 128, (count, tables.E))
-        slot, _ = ratercv.recover(llr, tables.K, tables.N)
-        return slot
-    raise ValueError(f"unknown source {source}")
+    else:
+        raise ValueError(f"unknown source {source}")
+    return ratercv.recover(llr.astype(np.int64), tables.K, tables.N)
 
 
 # ---------------------------------------------------------------------------
@@ -101,58 +109,102 @@ def popcount(values):
     return sum((values >> bit) & 1 for bit in range(8))
 
 
-# ---------------------------------------------------------------------------
-# SCL with the final check exposed
-# ---------------------------------------------------------------------------
-class _FinalCheckDecoder(scl_fixed._Decoder):
-    """Batch SCL that keeps the complete paths met by the last CRC leaf.
+def leaf_bits(tables):
+    """CRC bits checked at each leaf, and those still to come from it on, by leaf start."""
+    leaves = scl_fixed.plan_leaves(tables.frozen)
+    entry_of = np.full(tables.N, -1, dtype=np.int64)
+    entry_of[tables.info_positions] = np.arange(tables.K)
+    bits = {}
+    for leaf in leaves:
+        entries = entry_of[leaf.start:leaf.start + leaf.size]
+        bits[leaf.start] = int(tables.is_crc[entries[entries >= 0]].sum())
+    remaining = {}
+    total = 0
+    for leaf in reversed(leaves):
+        total += bits[leaf.start]
+        remaining[leaf.start] = total
+    return bits, remaining
 
-    The leaf that holds the last information position is the one where every
-    path meets its final parity bits. The paths live after its splits, their
-    RNTI-alive masks and their complete words are kept from just before its
-    check.
+
+# ---------------------------------------------------------------------------
+# SCL with its CRC tests counted
+# ---------------------------------------------------------------------------
+class _CountingDecoder(scl_fixed._Decoder):
+    """Batch SCL that charges every (path, RNTI) pair when it enters the list.
+
+    For each RNTI r, the live paths whose alive mask holds r are counted
+    before and after every sort. A rise is the number of pairs that the sort
+    brought in; each of them still has to pass the CRC bits of the current
+    and later leaves, and is charged 2^-b for those b bits. The job's first
+    path brings in one pair per RNTI, charged for all 24 bits. Kills and
+    sorts that drop pairs are not charged. The charges are kept as integers
+    in units of 2^-24.
     """
 
     def __init__(self, llr6, tables, list_size, rntis):
         super().__init__(llr6, tables, list_size, rntis, keep_trace=False)
+        if not self.scrambled:
+            raise ValueError("the count is for DCI candidates")
+        self.bits, self.remaining = leaf_bits(tables)
+        self.total_bits = self.remaining[0]
+        self.charge = np.full(self.B, len(self.rntis) << (CRC_BITS - self.total_bits),
+                              dtype=np.int64)
+        self.late_charge = np.zeros(self.B, dtype=np.int64)
+        self.leaf = None
         self.last_position = int(tables.info_positions[-1])
         self.final_valid = np.zeros((self.B, self.L), dtype=bool)
         self.final_alive = np.zeros((self.B, self.L), dtype=np.int64)
         self.final_words = np.zeros((self.B, self.L, tables.K), dtype=np.uint8)
         self.final_bits = 0
 
+    def _pairs(self):
+        bits = (self.alive[..., None] >> np.arange(len(self.rntis))) & 1
+        return (bits.astype(bool) & self.valid[..., None]).sum(axis=1)
+
+    def _leaf(self, depth, leaf):
+        self.leaf = leaf
+        return super()._leaf(depth, leaf)
+
+    def _select(self, values, depth, leaf_state, leaf, step):
+        before = self._pairs()
+        choice = super()._select(values, depth, leaf_state, leaf, step)
+        entered = np.maximum(self._pairs() - before, 0).sum(axis=1)
+        bits = self.remaining[self.leaf.start]
+        self.charge += entered << (CRC_BITS - bits)
+        if bits < self.total_bits:
+            self.late_charge += entered << (CRC_BITS - bits)
+        return choice
+
     def _crc(self, leaf, u):
-        if not leaf.start <= self.last_position < leaf.start + leaf.size:
-            super()._crc(leaf, u)
-            return
-        valid = self.valid.copy()
-        alive = self.alive.copy()
+        last = leaf.start <= self.last_position < leaf.start + leaf.size
+        if last:
+            self.final_valid = self.valid.copy()
+            self.final_alive = self.alive.copy()
         super()._crc(leaf, u)
-        entries = self.entry_of[leaf.start:leaf.start + leaf.size]
-        entries = entries[entries >= 0]
-        self.final_bits = int(self.tables.is_crc[entries].sum())
-        self.final_valid = valid
-        self.final_alive = alive
-        self.final_words = self.info_bits.copy()
+        if last:
+            self.final_bits = self.bits[leaf.start]
+            self.final_words = self.info_bits.copy()
 
 
 @dataclass
-class SclFinal:
+class SclCounts:
     result: scl_fixed.SclBatchResult
-    words: np.ndarray       # distinct complete words at the final check
-    tests: np.ndarray       # those words times their live RNTIs
-    final_bits: int         # parity bits compared at the final check
-    survivors: np.ndarray   # jobs where a tested word passes the full CRC
+    charge: np.ndarray        # estimate in units of 2^-24
+    late_charge: np.ndarray   # part of it for pairs that entered after a CRC check
+    words: np.ndarray         # distinct complete words at the final check
+    tests: np.ndarray         # those words times their live RNTIs
+    final_bits: int           # parity bits compared at the final check
+    survivors: np.ndarray     # jobs where a tested word passes the full CRC
 
 
-def scl_final(slot, tables, rntis, list_size=LIST_SIZE):
-    decoder = _FinalCheckDecoder(slot, tables, list_size, list(rntis))
+def scl_counts(slot, tables, rntis, list_size=LIST_SIZE):
+    decoder = _CountingDecoder(slot, tables, list_size, list(rntis))
     result, _ = decoder.run()
     jobs = decoder.B
     words = np.zeros(jobs, dtype=np.int64)
     tests = np.zeros(jobs, dtype=np.int64)
 
-    # duplicates would share one test, so masks of equal words are merged
+    # equal words share one test, so their masks are merged
     for job in np.flatnonzero(decoder.final_valid.any(axis=1)):
         masks = {}
         for path in np.flatnonzero(decoder.final_valid[job]):
@@ -164,8 +216,37 @@ def scl_final(slot, tables, rntis, list_size=LIST_SIZE):
     rnti_bits = (decoder.final_alive[..., None] >> np.arange(len(rntis))) & 1
     passing = crc_passes(decoder.final_words, tables, rntis) & (rnti_bits == 1)
     survivors = (passing & decoder.final_valid[..., None]).any(axis=(1, 2))
-    return SclFinal(result=result, words=words, tests=tests,
-                    final_bits=decoder.final_bits, survivors=survivors)
+    return SclCounts(result=result, charge=decoder.charge, late_charge=decoder.late_charge,
+                     words=words, tests=tests, final_bits=decoder.final_bits,
+                     survivors=survivors)
+
+
+# ---------------------------------------------------------------------------
+# BP words whose CRC was tested
+# ---------------------------------------------------------------------------
+def bp_words_per_iteration(slot, tables, shift, scale, depth):
+    """Info words u_t, G-matrix test and unchanged flag of t = 1..depth, shapes (t, jobs, ...)."""
+    jobs = slot.shape[0]
+    if depth == 0:
+        return (np.zeros((0, jobs, tables.K), dtype=np.uint8),
+                np.zeros((0, jobs), dtype=bool), np.zeros((0, jobs), dtype=bool))
+    shifted = bp.bp_shift(slot, shift)
+    u, x = bp.bp_core_batch(shifted, tables.frozen, tables.n_log, scale, depth)
+    g_pass = (polar_transform(u) == x).all(axis=-1)
+    words = u[..., tables.info_positions]
+    unchanged = np.zeros_like(g_pass)
+    unchanged[1:] = (words[1:] == words[:-1]).all(axis=-1)
+    return words, g_pass, unchanged
+
+
+def bp_tested(settings, iters, g_pass, unchanged):
+    """Iterations whose word had its CRC tested, shape (t, jobs)."""
+    depth = g_pass.shape[0]
+    ran = np.arange(1, depth + 1)[:, None] <= iters[None, :]
+    tested = ran & bp.qualified(g_pass, unchanged)
+    if settings.term != bp.TERM_CRC:
+        tested &= g_pass
+    return tested
 
 
 # ---------------------------------------------------------------------------
@@ -173,9 +254,12 @@ def scl_final(slot, tables, rntis, list_size=LIST_SIZE):
 # ---------------------------------------------------------------------------
 @dataclass
 class ModeCounts:
+    empty: np.ndarray
     bp_iters: np.ndarray
     bp_words: np.ndarray
-    bp_tests: np.ndarray
+    scl_run: np.ndarray
+    scl_charge: np.ndarray
+    scl_late: np.ndarray
     scl_words: np.ndarray
     scl_tests: np.ndarray
     bp_found: np.ndarray
@@ -184,40 +268,41 @@ class ModeCounts:
     recount_errors: int
 
 
-def bp_words_per_iteration(slot, tables, shift, scale, depth):
-    """Info words u_t and the G-matrix test of t = 1..depth, shapes (t, jobs, ...)."""
-    if depth == 0:
-        jobs = slot.shape[0]
-        return (np.zeros((0, jobs, tables.K), dtype=np.uint8),
-                np.zeros((0, jobs), dtype=bool))
-    shifted = bp.bp_shift(slot, shift)
-    u, x = bp.bp_core_batch(shifted, tables.frozen, tables.n_log, scale, depth)
-    g_pass = (polar_transform(u) == x).all(axis=-1)
-    return u[..., tables.info_positions], g_pass
-
-
-def measure(slot, tables, modes=None, rntis=RNTIS, sent=None, list_size=LIST_SIZE):
+def measure(slot, empty, tables, modes=None, rntis=RNTIS, sent=None, list_size=LIST_SIZE):
     """Counts of every mode on the candidates of slot (jobs, N).
 
     A mode maps to its ``bp.BpSettings``, or to None for BP off. ``sent`` is
     None for candidates of noise alone, or (payload, rnti_index) arrays of the
     DCIs on the channel, and a report counts as false when it differs from them.
+    Empty slots complete without a decode, as in the block.
     """
     modes = MODES if modes is None else modes
     slot = np.asarray(slot, dtype=np.int64)
+    empty = np.asarray(empty, dtype=bool)
     jobs = slot.shape[0]
-    scl = scl_final(slot, tables, rntis, list_size)
+    decoded = np.flatnonzero(~empty)
+
+    def spread(values, fill=0):
+        full = np.full((jobs,) + values.shape[1:], fill, dtype=values.dtype)
+        full[decoded] = values
+        return full
+
+    scl = scl_counts(slot[decoded], tables, rntis, list_size)
     scl_recount = int((scl.survivors != scl.result.found).sum())
+    scl_found = spread(scl.result.found)
+    scl_payload = spread(scl.result.payload)
+    scl_rnti = spread(scl.result.rnti_index)
 
     # the core runs once for every mode that shares its shift and scale
-    results = {name: bp.bp_decode_batch(slot, tables, rntis, settings=settings)
+    results = {name: bp.bp_decode_batch(slot[decoded], tables, rntis, settings=settings)
                for name, settings in modes.items() if settings is not None}
     cores = {}
     for name, result in results.items():
         key = (modes[name].shift, modes[name].scale)
         cores[key] = max(cores.get(key, 0), int(result.iters.max(initial=0)))
     for (shift, scale), depth in cores.items():
-        cores[(shift, scale)] = bp_words_per_iteration(slot, tables, shift, scale, depth)
+        cores[(shift, scale)] = bp_words_per_iteration(slot[decoded], tables, shift, scale,
+                                                       depth)
 
     counts = {}
     for name, settings in modes.items():
@@ -230,25 +315,19 @@ def measure(slot, tables, modes=None, rntis=RNTIS, sent=None, list_size=LIST_SIZ
             bp_recount = 0
         else:
             result = results[name]
-            words, g_pass = cores[(settings.shift, settings.scale)]
-            depth = words.shape[0]
-
-            # a CRC pass ends the pass only where the mode's other test holds
-            iteration = np.arange(1, depth + 1)[:, None]
-            tested = iteration <= result.iters[None, :]
-            if settings.term != bp.TERM_CRC:
-                tested = tested & g_pass
-            bp_words = distinct_words(words, tested)
+            words, g_pass, unchanged = cores[(settings.shift, settings.scale)]
+            tested = bp_tested(settings, result.iters, g_pass, unchanged)
             passing = (crc_passes(words, tables, rntis) & tested[..., None]).any(axis=(0, 2))
             bp_recount = int((passing != result.found).sum())
-            bp_found, bp_iters = result.found, result.iters
-            bp_payload, bp_rnti = result.payload, result.rnti_idx
+            bp_words = spread(distinct_words(words, tested))
+            bp_found, bp_iters = spread(result.found), spread(result.iters)
+            bp_payload, bp_rnti = spread(result.payload), spread(result.rnti_idx)
 
-        to_scl = ~bp_found
-        scl_found = to_scl & scl.result.found
-        payload = np.where(bp_found[:, None], bp_payload, scl.result.payload)
-        rnti_index = np.where(bp_found, bp_rnti, scl.result.rnti_index)
-        reported = bp_found | scl_found
+        to_scl = ~empty & ~bp_found
+        found = to_scl & scl_found
+        payload = np.where(bp_found[:, None], bp_payload, scl_payload)
+        rnti_index = np.where(bp_found, bp_rnti, scl_rnti)
+        reported = bp_found | found
         if sent is None:
             false = reported
         else:
@@ -257,9 +336,12 @@ def measure(slot, tables, modes=None, rntis=RNTIS, sent=None, list_size=LIST_SIZ
             false = reported & ~right
 
         counts[name] = ModeCounts(
-            bp_iters=bp_iters, bp_words=bp_words, bp_tests=bp_words * len(rntis),
-            scl_words=np.where(to_scl, scl.words, 0), scl_tests=np.where(to_scl, scl.tests, 0),
-            bp_found=bp_found, scl_found=scl_found, false=false,
+            empty=empty, bp_iters=bp_iters, bp_words=bp_words, scl_run=to_scl,
+            scl_charge=np.where(to_scl, spread(scl.charge), 0),
+            scl_late=np.where(to_scl, spread(scl.late_charge), 0),
+            scl_words=np.where(to_scl, spread(scl.words), 0),
+            scl_tests=np.where(to_scl, spread(scl.tests), 0),
+            bp_found=bp_found, scl_found=found, false=false,
             recount_errors=bp_recount + scl_recount)
     return counts, scl.final_bits
 
@@ -275,16 +357,18 @@ def run_chunk(item):
     source, E, count, seed = item
     tables = dci_tables(E)
     rng = np.random.default_rng(seed)
-    slot = noise_candidates(source, tables, count, rng)
-    counts, final_bits = measure(slot, tables)
+    slot, empty = noise_candidates(source, tables, count, rng)
+    counts, final_bits = measure(slot, empty, tables)
     sums = {}
     for name, mode in counts.items():
         sums[name] = {
             "candidates": count,
+            "empty": int(mode.empty.sum()),
             "bp_iters": int(mode.bp_iters.sum()),
             "bp_words": int(mode.bp_words.sum()),
-            "bp_tests": int(mode.bp_tests.sum()),
-            "scl_runs": int((~mode.bp_found).sum()),
+            "scl_runs": int(mode.scl_run.sum()),
+            "scl_charge": int(mode.scl_charge.sum()),
+            "scl_late": int(mode.scl_late.sum()),
             "scl_words": int(mode.scl_words.sum()),
             "scl_tests": int(mode.scl_tests.sum()),
             "bp_false": int((mode.false & mode.bp_found).sum()),
@@ -294,10 +378,10 @@ def run_chunk(item):
     return source, E, final_bits, sums
 
 
-def work_items(total, seed):
+def work_items(total, seed, es_list=None):
     items = []
     for source_index, source in enumerate(SOURCES):
-        for E in sorted(POINTS):
+        for E in sorted(POINTS if es_list is None else es_list):
             for index, start in enumerate(range(0, total, CHUNK)):
                 sequence = np.random.SeedSequence([seed, E, source_index, index])
                 items.append((source, E, min(CHUNK, total - start),
@@ -321,43 +405,52 @@ def accumulate(results):
 # Report
 # ---------------------------------------------------------------------------
 def figures(entry, final_bits):
-    """Means per candidate and the bounds that they give."""
+    """Means and estimates a candidate."""
     count = entry["candidates"]
-    bp_tests = entry["bp_tests"] / count
-    scl_tests = entry["scl_tests"] / count
+    rntis = len(RNTIS)
     return {
         "bp_iters": entry["bp_iters"] / count,
         "bp_words": entry["bp_words"] / count,
-        "bp_tests": bp_tests,
-        "bp_bound": bp_tests * 2.0 ** -CRC_BITS,
-        "scl_words": entry["scl_words"] / count,
-        "scl_tests": scl_tests,
-        "scl_bound": scl_tests * 2.0 ** -CRC_BITS,
-        "scl_final": scl_tests * 2.0 ** -final_bits,
+        "bp_estimate": entry["bp_words"] * rntis * UNIT / count,
+        "scl_estimate": entry["scl_charge"] * UNIT / count,
+        "scl_late": entry["scl_late"] * UNIT / count,
+        "scl_tests": entry["scl_tests"] / count,
+        "scl_final": entry["scl_tests"] * 2.0 ** -final_bits / count,
         "false": entry["bp_false"] + entry["scl_false"],
     }
 
 
 def verdict(totals):
-    """(passed, reasons): any false report or recount error fails the run."""
+    """(passed, reasons): a report seen, an estimate above its target or a recount
+    error fails the run. Targets are compared as integers in units of 2^-24."""
     reasons = []
     for (source, E, name), entry in sorted(totals.items()):
+        count = entry["candidates"]
+        where = f"{source} E={E} TERM {name}"
         false = entry["bp_false"] + entry["scl_false"]
-        if entry["candidates"] == 0:
-            reasons.append(f"{source} E={E} mode {name}: no candidate ran")
+        if count == 0:
+            reasons.append(f"{where}: no candidate ran")
+            continue
         if false:
-            reasons.append(f"{source} E={E} mode {name}: {false} false reports "
+            reasons.append(f"{where}: {false} false reports "
                            f"({entry['bp_false']} BP, {entry['scl_false']} SCL)")
+        if entry["scl_charge"] > SCL_TARGET * count:
+            reasons.append(f"{where}: SCL estimate {entry['scl_charge'] * UNIT / count:.3e} "
+                           f"above L R 2^-24 = {SCL_TARGET * UNIT:.3e}")
+        if entry["bp_words"] * len(RNTIS) > BP_TARGET * count:
+            reasons.append(f"{where}: BP estimate "
+                           f"{entry['bp_words'] * len(RNTIS) * UNIT / count:.3e} above "
+                           f"2^-22 = {BP_TARGET * UNIT:.3e}")
         if entry["recount_errors"]:
-            reasons.append(f"{source} E={E} mode {name}: {entry['recount_errors']} candidates "
-                           f"where the CRC recount of the tested words disagrees with the model")
+            reasons.append(f"{where}: {entry['recount_errors']} candidates where the CRC "
+                           f"recount of the tested words disagrees with the model")
     return not reasons, reasons
 
 
 def report_lines(totals, final_bits):
-    head = (f"{'source':<8}{'E':>5}{'Es/N0':>7}{'cand':>7}  {'TERM':<5}{'BP it':>6}"
-            f"{'BP words':>9}{'BP tests':>9}{'BP bound':>10}{'SCL words':>10}{'SCL tests':>10}"
-            f"{'SCL bound':>10}{'SCL final':>10}{'false':>6}")
+    head = (f"{'source':<8}{'E':>5}{'Es/N0':>7}{'cand':>7}{'empty':>6}  {'TERM':<5}"
+            f"{'BP it':>6}{'BP words':>9}{'BP est':>10}{'SCL est':>10}{'after CRC':>10}"
+            f"{'SCL tests':>10}{'SCL final':>10}{'false':>6}")
     lines = [head]
     for source in SOURCES:
         for E in sorted(POINTS):
@@ -368,23 +461,17 @@ def report_lines(totals, final_bits):
                 f = figures(entry, final_bits[E])
                 level = f"{POINTS[E]:+.2f}" if source == AWGN else "-"
                 lines.append(
-                    f"{source:<8}{E:>5}{level:>7}{entry['candidates']:>7}  {name:<5}"
-                    f"{f['bp_iters']:>6.2f}{f['bp_words']:>9.3f}{f['bp_tests']:>9.2f}"
-                    f"{f['bp_bound']:>10.2e}{f['scl_words']:>10.3f}{f['scl_tests']:>10.3f}"
-                    f"{f['scl_bound']:>10.2e}{f['scl_final']:>10.2e}{f['false']:>6d}")
-
-    # observed reports against the sum of the per-candidate figures
+                    f"{source:<8}{E:>5}{level:>7}{entry['candidates']:>7}{entry['empty']:>6}  "
+                    f"{name:<5}{f['bp_iters']:>6.2f}{f['bp_words']:>9.4f}"
+                    f"{f['bp_estimate']:>10.2e}{f['scl_estimate']:>10.3e}{f['scl_late']:>10.2e}"
+                    f"{f['scl_tests']:>10.4f}{f['scl_final']:>10.2e}{f['false']:>6d}")
     for name in MODES:
-        entries = [(E, entry) for (source, E, mode), entry in sorted(totals.items())
-                   if mode == name]
-        count = sum(entry["candidates"] for _, entry in entries)
-        bp_false = sum(entry["bp_false"] for _, entry in entries)
-        scl_false = sum(entry["scl_false"] for _, entry in entries)
-        bp_expected = sum(entry["bp_tests"] for _, entry in entries) * 2.0 ** -CRC_BITS
-        scl_expected = sum(entry["scl_tests"] * 2.0 ** -final_bits[E] for E, entry in entries)
-        lines.append(f"TERM {name}: {bp_false + scl_false} false reports in {count} candidates "
-                     f"({bp_false} BP, {scl_false} SCL), expected {bp_expected:.2f} BP from the "
-                     f"bound and {scl_expected:.2f} SCL from SCL final")
+        entries = [entry for (source, E, mode), entry in totals.items() if mode == name]
+        count = sum(entry["candidates"] for entry in entries)
+        bp_false = sum(entry["bp_false"] for entry in entries)
+        scl_false = sum(entry["scl_false"] for entry in entries)
+        lines.append(f"TERM {name}: {bp_false + scl_false} false reports in {count} "
+                     f"candidates ({bp_false} BP, {scl_false} SCL)")
     return lines
 
 
@@ -392,29 +479,33 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--short", action="store_true", help="fewer candidates, for CI")
     parser.add_argument("--candidates", type=int, default=None,
-                        help="candidates per source and E (default 20,000, short 1,000)")
+                        help="candidates per source and E (default 20,000, short 500)")
+    parser.add_argument("--e", type=int, nargs="+", default=sorted(POINTS),
+                        choices=sorted(POINTS))
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--seed", type=int, default=3)
     args = parser.parse_args(argv)
 
     total = args.candidates or RUNS["short" if args.short else "long"]
     start = time.time()
-    items = work_items(total, args.seed)
+    items = work_items(total, args.seed, args.e)
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
             totals, final_bits = accumulate(pool.imap_unordered(run_chunk, items))
     else:
         totals, final_bits = accumulate(map(run_chunk, items))
 
-    print(f"False reports of DCI candidates of noise alone: K={PAYLOAD + CRC_BITS} L={LIST_SIZE}, "
-          f"{len(RNTIS)} RNTIs, BP_ITER {BP_CRC.iter_cap} BP_SCALE {BP_CRC.scale}, BP_SHIFT "
-          f"{BP_CRC.shift} BP_STABLE {BP_CRC.stable} BP_OSC {BP_CRC.osc} BP_NOPROG "
-          f"{BP_CRC.noprog}, seed {args.seed}")
-    print("Means per candidate. Words are distinct information words whose CRC an engine "
-          "tested, and tests count each once per RNTI. BP and SCL bound are tests x 2^-24. "
-          "SCL final is SCL tests x 2^-m, with m the parity bits of the last CRC leaf "
-          f"(m = {', '.join(f'{final_bits[E]} at E={E}' for E in sorted(final_bits))}), "
-          "because a path has already passed the earlier parity bits when it meets them.")
+    print(f"False reports of DCI candidates of noise alone: K={PAYLOAD + CRC_BITS} "
+          f"L={LIST_SIZE}, {len(RNTIS)} RNTIs, BP_ITER {BP_CRC.iter_cap} BP_SCALE "
+          f"{BP_CRC.scale}, BP_SHIFT {BP_CRC.shift} BP_STABLE {BP_CRC.stable} BP_OSC "
+          f"{BP_CRC.osc} BP_NOPROG {BP_CRC.noprog}, seed {args.seed}")
+    print(f"Figures a candidate. BP est is the distinct words whose CRC BP tested times "
+          f"R 2^-24 (target {BP_TARGET * UNIT:.3e}). SCL est charges every (path, RNTI) "
+          f"pair 2^-b when it enters the list, b the CRC bits still ahead of it (target "
+          f"L R 2^-24 = {SCL_TARGET * UNIT:.3e}); after CRC is the part for pairs that "
+          f"entered after a CRC check. SCL tests are the (word, RNTI) pairs at the final "
+          f"check, and SCL final is tests x 2^-m, m its parity bits "
+          f"({', '.join(f'{final_bits[E]} at E={E}' for E in sorted(final_bits))}).")
     for line in report_lines(totals, final_bits):
         print(line)
     passed, reasons = verdict(totals)
