@@ -20,6 +20,7 @@ from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOL
                               TERM_G, TYPE_DCI, TYPE_PBCH, TYPE_UCI)
 
 from .defs import D
+from .engine_probes import DECIDED_STATUS, BpTraceWatch, CapacityWatch
 
 ROOT = "top"
 COVER_FILE = "cover_points.json"
@@ -98,6 +99,14 @@ KILLED_FIRST_CRC = "every path killed in the leaf of the first CRC bit"
 UPSET_QUEUED = "uncorrectable store error with the next job queued"
 UCI_N32 = "UCI at N = 32"
 CORNER_BINS = [SATURATED_REPETITION, KILLED_FIRST_CRC, UPSET_QUEUED, UCI_N32]
+
+# False-report rules
+CAPACITY_BINS = [(size, capacity) for size in (1, 2, 4, 8) for capacity in range(size + 1)]
+CRC_G_PASS = "CRC pass, G-matrix pass"
+CRC_UNCHANGED = "CRC pass, word unchanged, G-matrix fail"
+CRC_NEITHER = "CRC pass, neither test, not counted"
+CRC_FAIL = "CRC fail"
+BP_WORD_BINS = [CRC_G_PASS, CRC_UNCHANGED, CRC_NEITHER, CRC_FAIL]
 
 
 # ===========================================================================
@@ -229,6 +238,21 @@ def c25_corner(name):
     pass
 
 
+@CoverPoint(f"{ROOT}.c26.scl_capacity_at_end", bins=CAPACITY_BINS)
+def c26_capacity(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c27.scl_capacity_in_job", bins=CAPACITY_BINS)
+def c27_capacity_value(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c28.bp_word_tests", bins=BP_WORD_BINS)
+def c28_bp_word(name):
+    pass
+
+
 # ===========================================================================
 # Export
 # ===========================================================================
@@ -337,7 +361,53 @@ class FunctionalCoverage(uvm_subscriber):
             return False
         self.env = env
         env.monitor.reset_listeners.append(self.reset_cycles.append)
+        self._start_probes(env.dut)
         return True
+
+    # -------------------------------------------------------------------------
+    # Engine probes
+    # -------------------------------------------------------------------------
+    def _start_probes(self, dut):
+        """C26 to C28 come from the SCL list and the BP trace inside the top; a
+        build without them (a netlist) leaves these points unhit."""
+        self.capacity_watch = CapacityWatch(dut)
+        self.trace_watch = BpTraceWatch(dut)
+        if self.capacity_watch.available:
+            self.capacity_watch.listeners.append(self._sample_capacity)
+        else:
+            self.logger.warning("no SCL capacity register in this build, C26 and C27 not "
+                                "sampled")
+        if self.trace_watch.available:
+            self.trace_watch.listeners.append(self._sample_bp_word)
+        else:
+            self.logger.warning("no BP iteration trace in this build, C28 not sampled")
+
+    @staticmethod
+    def _sample_capacity(job):
+        if job.status not in DECIDED_STATUS:
+            return
+        if job.final is None or not 0 <= job.final <= job.list_size:
+            raise AssertionError(f"SCL list capacity {job.final} at the end of a job of "
+                                 f"list size {job.list_size}")
+        c26_capacity((job.list_size, job.final))
+
+        # the register holds the previous job's last value until the job loads L
+        values = job.values
+        if job.list_size in values:
+            values = values[values.index(job.list_size):]
+        for value in values:
+            c27_capacity_value((job.list_size, value))
+
+    @staticmethod
+    def _sample_bp_word(beat):
+        if not beat.crc_pass:
+            c28_bp_word(CRC_FAIL)
+        elif beat.g_pass:
+            c28_bp_word(CRC_G_PASS)
+        elif beat.flips == 0:
+            c28_bp_word(CRC_UNCHANGED)
+        else:
+            c28_bp_word(CRC_NEITHER)
 
     # -------------------------------------------------------------------------
     # Records
@@ -717,7 +787,7 @@ def ending_rules(result, settings):
         repeats = step.t >= 3 and step.u == trace[index - 2].u
         rules.update(step.t, step.flips, repeats)
     last = trace[-1]
-    decided = rules.decide(last.t, last.g_pass, last.crc_pass != 0)
+    decided = rules.decide(last.t, last.g_pass, last.crc_pass != 0, last.flips)
     if decided != result.cls or last.t != result.iters:
         raise AssertionError(f"BP rule replay ends in class {decided} at iteration {last.t}, "
                              f"the model's pass in class {result.cls} at {result.iters}")

@@ -5,7 +5,7 @@
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge, ValueChange
 
 CACHE_RAM = ("u_cmd", "u_cache", "u_ram")
 CACHE_MACRO = ("g_fakeram7_64x256", "g_column")
@@ -149,3 +149,148 @@ class CacheWatch:
                 word ^= 1 << bit
             cell.value = word
             self.upsets.append(entry)
+
+
+# ===========================================================================
+# SCL list capacity
+# ===========================================================================
+CAPACITY_PATH = ("u_scl", "u_list", "capacity_reg")
+BP_TERM_PATH = ("u_bp", "u_term")
+DECIDED_STATUS = (0x00, 0x01)
+
+
+def find_handle(dut, path):
+    """The handle at `path` below `dut`, or None when the build has no such object."""
+    handle = dut
+    for name in path:
+        try:
+            handle = getattr(handle, name)
+        except AttributeError:
+            return None
+    return handle
+
+
+@dataclass
+class CapacityJob:
+    """One SCL job: its list size, the capacity values the list held from the
+    previous result to its own (repeats dropped), and its end."""
+
+    list_size: int
+    accepted: int
+    values: list = field(default_factory=list)
+    final: int = None
+    status: int = None
+    result: int = None
+
+
+class CapacityWatch:
+    """SCL jobs with the list capacity at their result.
+
+    The capacity register is followed on its value changes, and the job and
+    result handshakes of the SCL port are sampled at every rising edge while
+    a valid is high, so an idle engine costs no samples. `listeners` are
+    called with each job once its result is offered.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.capacity = find_handle(dut, CAPACITY_PATH)
+        self.ports = [find_handle(dut, (name,)) for name in (
+            "scl_job_valid", "scl_job_ready", "scl_job_list_log2", "scl_res_valid",
+            "scl_res_status")]
+        self.available = self.capacity is not None and None not in self.ports
+        self.jobs = []
+        self.listeners = []
+        self.cycle = 0
+        self.changes = []
+        if self.available:
+            if self.current() is not None:
+                self.changes.append(self.current())
+            self.tasks = [cocotb.start_soon(self._handshakes()),
+                          cocotb.start_soon(self._changes())]
+
+    def current(self):
+        return _word(self.capacity)
+
+    async def _changes(self):
+        while True:
+            await ValueChange(self.capacity)
+            value = _word(self.capacity)
+            if value is not None and (not self.changes or self.changes[-1] != value):
+                self.changes.append(value)
+
+    async def _handshakes(self):
+        dut = self.dut
+        job_valid, job_ready, list_log2, res_valid, res_status = self.ports
+        edge = RisingEdge(dut.clk)
+        wake = First(RisingEdge(job_valid), RisingEdge(res_valid), FallingEdge(dut.rst_n))
+        open_jobs = []
+        while True:
+            if not (_bit(job_valid) or _bit(res_valid)):
+                await wake
+            await edge
+            self.cycle += 1
+            if _bit(dut.rst_n) == 0:
+                open_jobs.clear()
+                continue
+
+            # a result belongs to the oldest job without one
+            if open_jobs and _bit(res_valid) and open_jobs[0].final is None:
+                job = open_jobs.pop(0)
+                job.final = self.current()
+                job.status = _word(res_status)
+                job.result = self.cycle
+                job.values = self.changes[:]
+                self.changes = [job.final]
+                for listener in self.listeners:
+                    listener(job)
+            if _bit(job_valid) and _bit(job_ready):
+                job = CapacityJob(list_size=1 << (_word(list_log2) or 0), accepted=self.cycle)
+                open_jobs.append(job)
+                self.jobs.append(job)
+
+
+# ===========================================================================
+# BP iteration trace
+# ===========================================================================
+@dataclass(frozen=True)
+class TraceBeat:
+    iteration: int
+    g_pass: int
+    crc_pass: int
+    flips: int
+
+
+class BpTraceWatch:
+    """Every beat of the BP engine's iteration trace, in order; a beat with
+    iteration 1 starts a new pass."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        term = find_handle(dut, BP_TERM_PATH)
+        names = ("trace_valid", "trace_iter", "trace_g_pass", "trace_crc_pass", "trace_flips")
+        self.signals = [find_handle(term, (name,)) if term is not None else None
+                        for name in names]
+        self.available = None not in self.signals
+        self.passes = []
+        self.listeners = []
+        if self.available:
+            self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        valid, iteration, g_pass, crc_pass, flips = self.signals
+        edge = RisingEdge(dut.clk)
+        while True:
+            if not _bit(valid):
+                await RisingEdge(valid)
+            await edge
+            if _bit(dut.rst_n) == 0 or not _bit(valid):
+                continue
+            beat = TraceBeat(iteration=_word(iteration), g_pass=_bit(g_pass),
+                             crc_pass=_word(crc_pass), flips=_word(flips))
+            if beat.iteration == 1 or not self.passes:
+                self.passes.append([])
+            self.passes[-1].append(beat)
+            for listener in self.listeners:
+                listener(beat)
