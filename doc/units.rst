@@ -456,7 +456,14 @@ checker holds. The watchdog counts while the engine loads and iterates, and a de
 cycle of the expiry wins. An abort returns ``ST_ABORTED`` with class not run and ``res_iters``
 equal to the trace beats already given, also when an outcome was waiting to be returned. An
 uncorrectable row and an all-zero input report 0 iterations. ``trace_u`` and ``trace_x`` are 0 at
-and past N, and ``trace_u`` is 0 at frozen positions.
+and past N, and ``trace_u`` is 0 at frozen positions. ``trace_crc_pass`` is the CRC test of the
+iteration's word before the rule that counts a pass only with a G-matrix pass or no flip, so a
+beat can show a pass in an iteration that goes on.
+
+A reduced build elaborates only with ``TMG_BP_PES`` from N/4 to N/2 of its largest decode N,
+because the schedule takes one or two passes a stage. Other counts stop elaboration on a missing
+module whose name gives the fault (``tmg_unsupported_bp_pes_below_n_over_4`` or
+``tmg_unsupported_bp_pes_above_n_over_2``).
 
 12. Scheduler changes for BP and watchdogs
 ==========================================

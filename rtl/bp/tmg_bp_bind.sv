@@ -42,9 +42,14 @@ bind tmg_bp tmg_bp_chk u_bp_chk (
     .busy(busy),
     .trace_valid(trace_valid),
     .trace_iter(trace_iter),
+    .trace_flips(trace_flips),
+    .trace_g_pass(trace_g_pass),
+    .trace_crc_pass(trace_crc_pass),
     .request_count(u_load.request_count_reg),
     .response_count(u_load.response_count_reg),
     .iter_taken(u_check.take),
     .chunks(u_check.chunks_reg),
-    .core_busy(core_busy)
+    .core_busy(core_busy),
+    .decide(u_term.decide),
+    .decide_class(u_term.decide_class)
 );

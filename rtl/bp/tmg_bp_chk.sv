@@ -33,12 +33,17 @@ module tmg_bp_chk #(
     input logic               busy,
     input logic               trace_valid,
     input logic [        5:0] trace_iter,
+    input logic [        9:0] trace_flips,
+    input logic               trace_g_pass,
+    input logic [        3:0] trace_crc_pass,
     // internal state
     input logic [        5:0] request_count,
     input logic [        5:0] response_count,
     input logic               iter_taken,
     input logic [        3:0] chunks,
-    input logic               core_busy
+    input logic               core_busy,
+    input logic               decide,
+    input logic [        2:0] decide_class
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -185,6 +190,14 @@ module tmg_bp_chk #(
             res_iters
         )
     );
+
+  // A word is resolved only on its own CRC pass and a second test, the
+  // G-matrix test or no flip since the previous iteration
+  a_resolved_tested :
+  assert property (@(posedge clk) decide && (decide_class == BPC_RESOLVED) |->
+                   trace_valid && (trace_crc_pass != '0) &&
+                   (trace_g_pass || ((trace_flips == '0) && (trace_iter > 6'd1))))
+  else $error("iteration %0d resolved without a CRC pass and a second test", $sampled(trace_iter));
 
   a_miss_empty :
   assert property (@(posedge clk)

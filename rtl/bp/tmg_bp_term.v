@@ -119,7 +119,8 @@ module tmg_bp_term (
   // ===========================================================================
   // Rules, first match wins
   // ===========================================================================
-  wire          crc_any;
+  wire          unchanged;
+  wire          crc_counted;
   wire          resolved;
   wire          converged;
   wire          oscillation;
@@ -136,8 +137,12 @@ module tmg_bp_term (
     end
   end
 
-  assign crc_any = |in_crc_pass;
-  assign resolved = (term == TERM_CRC) ? crc_any : (crc_any && in_g_pass);
+  // A CRC pass counts only for a word that also passed a second test, the
+  // G-matrix test or a decision unchanged since the previous iteration, so
+  // the CRC of a noise word is not tested in every mode of every iteration.
+  assign unchanged = !first && (in_flips == {BP_FLIPS_W{1'b0}});
+  assign crc_counted = (|in_crc_pass) && (in_g_pass || unchanged);
+  assign resolved = (term == TERM_CRC) ? crc_counted : (crc_counted && in_g_pass);
   assign converged = ((term == TERM_G) && in_g_pass) ||
       ((stable_limit != {BP_THRESH_W{1'b0}}) && (stable_next >= stable_limit));
   assign oscillation = (osc_limit != {BP_THRESH_W{1'b0}}) && (osc_next >= osc_limit);
