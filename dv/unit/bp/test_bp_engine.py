@@ -8,8 +8,8 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from bp_env import (JOB_DCI, JOB_PBCH, LOG2N_MAX, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND,
-                    BpBench, check_cut_short, check_job, coverage, dci_job, iteration_bound,
-                    pbch_job, random_dci_job, random_settings, slot_job)
+                    BpBench, check_cut_short, check_job, coverage, crc_lanes, dci_job,
+                    iteration_bound, pbch_job, random_dci_job, random_settings, slot_job)
 from tmg_model import bp, bp_target, chains, channel, codecon, ratercv
 from tmg_model.construct import select_n
 from unit_harness import Watchdog
@@ -205,6 +205,126 @@ async def test_term_modes(dut, term):
     assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
     assert jobs[-1].expected.cls == bp.CLASS_CONVERGED
     assert (jobs[-1].expected.iters == 1) == (term == bp.TERM_G)
+
+
+# ---------------------------------------------------------------------------
+# CRC passes that count
+# ---------------------------------------------------------------------------
+def unchanged(iteration):
+    return iteration.t > 1 and iteration.flips == 0
+
+
+def uncounted(iteration):
+    """A CRC pass without a second test: no G-matrix pass and a changed word."""
+    return bool(iteration.crc_pass) and not iteration.g_pass and not unchanged(iteration)
+
+
+SECOND_TEST_CASES = {
+    # a CRC pass that does not count, and the pass goes on
+    "uncounted_goes_on": lambda result: any(uncounted(it) for it in result.trace[:-1]),
+    # the same, and the pass ends as a miss for SCL
+    "uncounted_then_miss": lambda result: (any(uncounted(it) for it in result.trace)
+                                           and result.cls != bp.CLASS_RESOLVED),
+    # resolved on an unchanged word whose G-matrix test fails
+    "resolved_unchanged": lambda result: (result.cls == bp.CLASS_RESOLVED
+                                          and not result.trace[-1].g_pass),
+    # resolved on a G-matrix pass of a changed word
+    "resolved_g": lambda result: (result.cls == bp.CLASS_RESOLVED and result.trace[-1].g_pass
+                                  and not unchanged(result.trace[-1])),
+    # resolved on a word that passes both tests
+    "resolved_both": lambda result: (result.cls == bp.CLASS_RESOLVED
+                                     and result.trace[-1].g_pass
+                                     and unchanged(result.trace[-1])),
+    # a CRC pass of an unchanged word whose G-matrix test fails, and the pass
+    # goes on because the mode needs G
+    "unchanged_without_g": lambda result: any(it.crc_pass and unchanged(it) and not it.g_pass
+                                              for it in result.trace[:-1]),
+}
+
+
+def search_job(rng, settings, case, K=48, E=120, snrs=(-3.0, -2.0, -1.0, 0.0), tries=100):
+    """A noisy DCI of N = 128 whose model result fits the case."""
+    wanted = SECOND_TEST_CASES[case]
+    for snr in snrs:
+        for _ in range(tries):
+            job = dci_job(rng, K=K, E=E, settings=settings, snr_db=snr,
+                          name=f"{case} at {snr} dB")
+            if wanted(job.expected):
+                return job
+    raise AssertionError(f"no job for case {case} in mode {settings.term}")
+
+
+def flipped_job(rng, settings, K=48, E=120, name=""):
+    """A clean DCI with one LLR of full wrong sign: the first word passes the
+    CRC while its G-matrix test fails."""
+    for _ in range(200):
+        job = dci_job(rng, K=K, E=E, settings=settings, name=name)
+        llr6 = job.llr6.copy()
+        position = int(rng.integers(0, job.N))
+        llr6[position] = -llr6[position]
+        job = slot_job(rng, JOB_DCI, job.log2n, K, E, llr6, settings, rntis=job.rntis,
+                       name=f"{name} flip {position}")
+        first = job.expected.trace[0]
+        if first.crc_pass and not first.g_pass:
+            return job
+    raise AssertionError("no flipped word found whose first CRC passes without G")
+
+
+def check_rule(job, term):
+    """The rule on the engine's own trace: every beat but the last ends no
+    pass, and a resolved pass ends on a CRC pass with a second test."""
+    errors = []
+    for beat in job.beats:
+        crc = beat["crc_pass"] & crc_lanes(job)
+        counted = crc != 0 and (beat["g_pass"] or (beat["t"] > 1 and beat["flips"] == 0))
+        resolves = counted if term == bp.TERM_CRC else (counted and beat["g_pass"])
+        last = beat is job.beats[-1]
+        if resolves and not last:
+            errors.append(f"iteration {beat['t']} passes the rule and the pass goes on")
+        if last and job.result.get("found") and not resolves:
+            errors.append(f"resolved at iteration {beat['t']} without the rule")
+    return errors
+
+
+@cocotb.test()
+@cocotb.parametrize(term=[0, 1, 2])
+async def test_second_test(dut, term):
+    """A CRC pass counts only with a G-matrix pass or an unchanged word, in
+    each termination mode: uncounted passes go on and end as misses, and each
+    path of the rule resolves where the mode allows it."""
+    rng = np.random.default_rng(240 + term)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    settings = bp.BpSettings(term=term, iter_cap=20, scale=12, shift=0, stable=0, osc=0,
+                             noprog=0)
+    cases = ["uncounted_goes_on", "resolved_g", "resolved_both"]
+    if term == bp.TERM_CRC:
+        cases += ["resolved_unchanged"]
+    else:
+        cases += ["unchanged_without_g", "uncounted_then_miss"]
+    jobs = [search_job(rng, settings, case) for case in cases]
+    if term == bp.TERM_CRC:
+        jobs.append(search_job(rng, replace(settings, iter_cap=4), "uncounted_then_miss",
+                               snrs=(-3.0, -2.0, -1.0), tries=200))
+
+    # The first word passes the CRC alone: never counted, so a cap of 1 ends
+    # the pass as a miss, and with more iterations it goes on
+    flipped = flipped_job(rng, settings, name=f"term{term}")
+    capped = flipped.again(settings=replace(settings, iter_cap=1), name=f"{flipped.name} cap 1")
+    assert capped.expected.cls == bp.CLASS_UNCONVERGED and not capped.expected.found
+    assert flipped.expected.iters > 1
+    jobs += [flipped, capped]
+
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    for job in jobs:
+        errors = check_rule(job, term)
+        for error in errors:
+            dut._log.error("%s: %s", job.name, error)
+        failures += bool(errors)
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model or the rule"
+    assert capped.result["status"] == ST_NOT_FOUND
 
 
 @cocotb.test()
