@@ -12,7 +12,9 @@ Temagami-FEC design review
 The plan was reviewed by working concrete cases through it: requests that meet on one
 state, full queues, and errors and resets in the middle of an operation. The R cases come
 from the review of the plan before design, and the S cases from a second review of the
-record, occasion and error handling. Each fault that held is listed below with its
+record, occasion and error handling. R18 to R23 come from the review of the false-report
+rules, whose first version compared the decided word's discrepancy with a fraction of the
+slot's LLR magnitude, and R18, R22 and R23 fell with that test. Each fault that held is listed below with its
 severity, the fix, and the test or run that covers it. A test marked planned does not exist
 yet.
 
@@ -97,6 +99,44 @@ R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset 
       63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
       pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
                                                           recheck mismatches.
+R18   One discrepancy threshold per job type    High      The discrepancy test was dropped, and   Fell with the discrepancy test; the
+      fails both ways: a true DCI at E = 864              false reports are bounded by the CRC    CRC bound is measured by ``make far``
+      near BLER 1e-2 shows a discrepancy of               itself (R20).
+      about 0.17 of the LLR magnitude and the
+      best noise word at E = 216 about 0.12,
+      so a threshold that keeps the first
+      passes the second.
+R19   A PBCH slot with only a few nonzero LLRs  High      A slot with fewer than K nonzero LLRs   ``top_false`` ``empty_slots``,
+      lets SCL return a word that agrees with             outside punctured and shortened         ``empty_leader_follower``;
+      all of them, here the all-zero codeword,            positions completes as not found        ``ratercv`` ``test_empty_slots``
+      which passes the PBCH CRC, so a false               without a decode.
+      MIB is reported.
+R20   K = 64, E = 108: the 16 scrambled bits    High      A killed path's slot is not refilled:   ``top_false`` ``noise_list_empties``,
+      fall in two or three leaves with splits             the list capacity drops by one per      ``short_list_finds_dci``,
+      between them, each split refills the                kill for the rest of the job. BP's CRC  ``scrambled_bits_in_several_leaves``,
+      list after the kills, and a noise                   test counts only a word that also       ``capacity_values``,
+      candidate reaches a report at roughly               passed the G-matrix test or is          ``bp_crc_pass_not_counted``; ``scl``
+      1e-3 to 2e-2.                                       unchanged from the previous iteration.  ``test_capacity_empty``,
+                                                                                                  ``test_capacity_short_list``,
+                                                                                                  ``test_kills_several_leaves``,
+                                                                                                  ``test_pbch_kills``; ``make far``
+R21   The false-report estimate multiplied      Medium    The estimate runs the decoder that      ``make far``; model tests
+      words that had already passed the                   reports, counts each CRC bit once and   ``test_leaf_bits_cover_every_parity_bit_once``,
+      scrambled bits by 2^-16, charging the               states its method, and the reports      ``test_full_list_is_charged_l_r_2_24``
+      CRC twice and coming out about 65,536               seen are given beside it.
+      times low.
+R22   The 6-bit saturation of channel LLRs and  High      Fell with the discrepancy test. The     ``top_false`` ``demapper_scales``
+      repetition sums lowers the LLR magnitude            CRC rules of R20 do not depend on the   (scales 2, 4 and 8)
+      sum of a strong true word by about a                LLR scale.
+      third while its discrepancy stays, so a
+      fifth of correct DCIs at E = 216 fail a
+      fixed threshold at a larger demapper
+      scale.
+R23   A rejected SCL word, CRC-valid by         High      Fell with the discrepancy test: a       Fell with the discrepancy test
+      construction and cached as not found,               not-found outcome never holds a
+      turns into a found outcome under a                  CRC-valid word.
+      miscorrected 3-bit upset and passes the
+      follower's CRC recheck.
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)

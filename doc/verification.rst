@@ -96,6 +96,11 @@ T34   Reduced engines of the layout (BP 32           ``bp_reduced``,       Model
       elements, SCL L up to 2, N up to 128)          ``scl_reduced``
 T35   False reports of noise-only DCI candidates     ``far``               No false report; CRC
       (bit-exact model)                                                    tests per candidate
+T36   Top level: SCL list capacity on noise and on   ``top_false``         Records vs model,
+      decoded DCIs, scrambled bits in three leaves                         capacity register and
+      at E = 108, a BP CRC pass that does not                              BP trace vs model,
+      count, empty slots and an empty leader,                              engine handshakes
+      demapper scales 2 to 8
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -130,6 +135,13 @@ and to find the store rows of a retry. The three-bit case of T25 inverts three b
 outcome-cache entry in the array of the cache macro's simulation model, right after the
 entry is written, because ``ECC_INJECT`` flips at most two bits and SECDED corrects or detects
 every such error, so a recheck mismatch cannot be produced through the ports.
+T36 reads the SCL list's capacity register (``u_scl.u_list.capacity_reg``) with the list size
+on the SCL job port (``scl_job_list_log2``), and the BP engine's iteration trace
+(``trace_valid``, ``trace_iter``, ``trace_g_pass``, ``trace_crc_pass`` and ``trace_flips`` of
+``u_bp.u_term``), because the capacity and the tests of each iteration's word do not reach
+the ports. It decodes one job at a time, so every value seen between a job's publication and
+its record belongs to that job, and it counts engine jobs with the T28 probe to show that an
+empty slot reaches no engine.
 
 3. Cover points
 ===============
@@ -156,8 +168,8 @@ which lists each bin with its hits and the runs that hit it:
 
 The script exits with a non-zero status when a run folder has no readable file, when a
 bin is not hit, or when a row of ``dv/coverage/cover_exclusions.txt`` names no bin or names
-a bin that was hit. That file lists the bins that no stimulus can reach, each with its
-reason.
+a bin that was hit. That file lists the bins that no stimulus can reach, and those that
+only an event as rare as a false report can reach, each with its reason.
 
 The cover points are given in the following table.
 
@@ -189,6 +201,11 @@ C22   Store and cache errors, corrected and uncorrectable, injected once and per
 C23   UCI with CRC6 and CRC11, one and two code blocks, with and without PC bits, odd E
 C24   UCI repetition, puncturing and shortening, and the largest E for one and two blocks
 C25   Corner cases of the requirements that the points above leave out
+C26   SCL list capacity at the end of a job, 0 to L, for each list size
+C27   Every SCL list capacity value from L down to 0 taken during a job, for each list size
+C28   The tests of a BP iteration's word: a CRC pass with the G-matrix test passed, a CRC
+      pass on an unchanged word that fails the G-matrix test, a CRC pass with neither, and
+      a CRC fail
 ====  ===================================================================================
 
 C25 has four bins: a repetition-mode job whose sum at every circular-buffer position passes
@@ -196,3 +213,12 @@ C25 has four bins: a repetition-mode job whose sum at every circular-buffer posi
 CRC bit in decoding order, an uncorrectable store error on a job with the next job of its
 ring already published, and a UCI job at N = 32. The other corner cases of the requirements
 are C4 and C8.
+
+C26 to C28 are sampled in every top-level run from the probes of T36. C26 and C27 are taken
+at each SCL result with status ``OK`` or ``NOT_FOUND``, and C28 at each beat of the BP trace.
+Every legal code has at least six information bits up to its first parity bit in decoding
+order, so the list is full at the first check for every list size. A kill lowers the capacity
+and the live paths together and a split refills the list to the capacity, so the capacity at
+the end of a job equals the paths left. A value of two or more needs that many CRC-valid words
+for the job's RNTIs alive at the end, which a frame sent for one RNTI gives only at about the
+false-report rate, so those bins of C26 are excluded with this reason.
