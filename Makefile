@@ -135,16 +135,18 @@ occasion:
 	@grep -h "occasion cycles" build/runs/top_occasion_target*/run.log | sed 's/.*occasion cycles/occasion cycles/'
 
 # Share of DCIs that BP resolves at the SCL BLER 1e-3 point, on the bit-exact
-# model (target 80 % with at most 8 iterations on average).
+# model (target 80 % with at most 8 iterations on average). The long run also
+# measures the qualifying rules of the CRC test that the block does not use.
 bp-target:
-	cd dv/model && $(PYTHON) -m tmg_model.bp_target
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target --compare --jobs $(JOBS)
 
 bp-target-short:
-	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short --jobs $(JOBS)
 
 # DCI candidates of noise alone through BP and list-8 SCL with four RNTIs on
-# the bit-exact model: CRC tests per candidate and the bounds that they give.
-# The run fails on any reported DCI.
+# the bit-exact model at E = 108, 216 and 864: reports seen and the upper
+# estimate of each engine. The run fails on any reported DCI and on an
+# estimate above its target (L R 2^-24 for SCL, 2^-22 for BP).
 FAR_OUT := $(CURDIR)/build/far
 
 # $(call far_run,ARGUMENTS,REPORT)
@@ -159,7 +161,7 @@ far:
 
 far-short:
 	@mkdir -p $(FAR_OUT)
-	$(call far_run,--short,far_short.txt)
+	$(call far_run,--short --jobs 2,far_short.txt)
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
@@ -168,22 +170,27 @@ far-short:
 # run fails when the gap to the float decoder at BLER 1e-2 exceeds 0.25 dB.
 BLER     := $(PYTHON) -m tmg_model.bler --payload 40 --list 8 --max-gap 0.25
 BLER_216 := --e 216 --snr -2 -1.75 -1.5 -1.25 -1 -0.75 -0.5
-BLER_864 := --e 864 --snr -8.5 -8.25 -8 -7.75 -7.5 -7.25 -7
+BLER_864 := --e 864 --snr -8.5 -8.25 -8 -7.75 -7.5 -7.25 -7 -6.75 -6.5
 BLER_OUT := $(CURDIR)/build/bler
 
 # $(call bler_run,ARGUMENTS,REPORT)
 bler_run = cd dv/model && $(BLER) $(1) > $(BLER_OUT)/$(2); status=$$?; \
            cat $(BLER_OUT)/$(2); exit $$status
 
+# Both points run even when the first misses, and the target fails after them.
 bler:
 	@mkdir -p $(BLER_OUT)
-	$(call bler_run,$(BLER_216) --codewords 4000,e216.txt)
-	$(call bler_run,$(BLER_864) --codewords 4000,e864.txt)
+	@failed=0; \
+	( $(call bler_run,$(BLER_216) --codewords 4000,e216.txt) ) || failed=1; \
+	( $(call bler_run,$(BLER_864) --codewords 4000,e864.txt) ) || failed=1; \
+	exit $$failed
 
 bler-short:
 	@mkdir -p $(BLER_OUT)
-	$(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt)
-	$(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt)
+	@failed=0; \
+	( $(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt) ) || failed=1; \
+	( $(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt) ) || failed=1; \
+	exit $$failed
 
 # ---------------------------------------------------------------------------
 # CI

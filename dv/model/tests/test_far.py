@@ -69,21 +69,41 @@ def test_figures_hand_case():
 
 def entry(count, **fields):
     base = {"candidates": count, "bp_false": 0, "scl_false": 0, "recount_errors": 0,
-            "scl_charge": far.SCL_TARGET * count, "bp_words": count}
+            "scl_charge": far.SCL_TARGET * count, "bp_words": count, "scl_tests": 0,
+            "scl_tests_squared": 0}
     base.update(fields)
     return base
 
 
+BITS = {216: 16, 864: 16}
+
+
 def test_verdict_fails_on_a_report_or_an_estimate_above_target():
     # exactly at both targets passes
-    assert far.verdict({("awgn", 216, "crc"): entry(10)})[0]
-    assert far.verdict({("awgn", 216, "crc"): entry(10, scl_charge=0, bp_words=0)})[0]
+    assert far.verdict({("awgn", 216, "crc"): entry(10)}, BITS)[0]
+    assert far.verdict({("awgn", 216, "crc"): entry(10, scl_charge=0, bp_words=0)}, BITS)[0]
     for field, value in (("bp_false", 1), ("scl_false", 1), ("recount_errors", 1),
                          ("scl_charge", far.SCL_TARGET * 10 + 1), ("bp_words", 11)):
         passed, reasons = far.verdict({("awgn", 216, "crc"): entry(10),
-                                       ("uniform", 864, "both"): entry(10, **{field: value})})
+                                       ("uniform", 864, "both"): entry(10, **{field: value})},
+                                      BITS)
         assert not passed and len(reasons) == 1, (field, reasons)
-    assert not far.verdict({("awgn", 216, "crc"): entry(0)})[0]
+    assert not far.verdict({("awgn", 216, "crc"): entry(0)}, BITS)[0]
+
+
+def test_verdict_on_the_final_check_figure():
+    # 10,000 candidates with 1 test each in a tenth of them: mean 0.1, standard
+    # error 0.003, so the figure 0.1 x 2^-16 = 1.53e-6 lies under 2^-19
+    count = 10_000
+    near = entry(count, scl_tests=1000, scl_tests_squared=1000)
+    assert far.verdict({("awgn", 216, "crc"): near}, BITS)[0]
+    # 0.2 a candidate is 3.05e-6, far above 2^-19 = 1.91e-6
+    high = entry(count, scl_tests=2000, scl_tests_squared=2000)
+    passed, reasons = far.verdict({("awgn", 216, "crc"): high}, BITS)
+    assert not passed and "final-check" in reasons[0]
+    # the same mean from 40 candidates is not significant
+    few = entry(40, scl_tests=8, scl_tests_squared=8)
+    assert far.verdict({("awgn", 216, "crc"): few}, BITS)[0]
 
 
 def test_targets():

@@ -26,9 +26,9 @@ def point(A, E, es_n0_db, codewords, list_size, rng, scale, float_metric):
     bits = chains.dci_encode(payload, RNTI, E)
     llr = channel.qpsk_llr(bits, es_n0_db, rng)
 
-    slot, _ = ratercv.recover(channel.quantize(llr, scale).astype(np.int64), K, N)
+    slot, empty = ratercv.recover(channel.quantize(llr, scale).astype(np.int64), K, N)
     fixed = scl_fixed.decode_scl_batch(slot, tables, list_size, [RNTI])
-    fixed_ok = fixed.found & (fixed.payload == payload).all(axis=1)
+    fixed_ok = fixed.found & ~empty & (fixed.payload == payload).all(axis=1)
 
     reference = scl_float.scl_decode(ratematch.rate_recover(llr, K, N), code, list_size,
                                      metric=float_metric)

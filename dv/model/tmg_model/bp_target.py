@@ -43,8 +43,8 @@ GRIDS = {
     864: (-7.5, -7.25, -7.0, -6.75, -6.5, -6.25, -6.0, -5.75),
 }
 SHORT_GRIDS = {
-    216: (-0.5, 0.0, 0.5),
-    864: (-7.0, -6.5, -6.0),
+    216: (-0.5, 0.0, 0.5, 1.0),
+    864: (-7.0, -6.5, -6.0, -5.5),
 }
 
 # Codewords per SCL grid point and at the BP point
@@ -56,6 +56,15 @@ RUNS = {
 SCL = 0
 BP = 1
 NOISE = 2
+
+# Tests that qualify a word for the CRC test: the block's rule first, then the
+# alternatives that --compare measures beside it
+RULES = {
+    "G or unchanged": lambda g_pass, unchanged: g_pass | unchanged,
+    "G only": lambda g_pass, unchanged: g_pass,
+    "unchanged only": lambda g_pass, unchanged: unchanged,
+}
+BLOCK_RULE = "G or unchanged"
 
 
 # ---------------------------------------------------------------------------
@@ -78,43 +87,48 @@ def noise_slot(tables, E, es_n0_db, count, rng):
 
 def run_chunk(item):
     """One chunk of codewords; returns (kind, E, key, counts)."""
-    kind, E, key, es_n0_db, count, seed, settings = item
+    kind, E, key, es_n0_db, count, seed, settings, rule = item
     rng = np.random.default_rng(seed)
     tables = dci_tables(E)
+    bp.qualified = RULES[rule]
 
     if kind == NOISE:
         slot = noise_slot(tables, E, es_n0_db, count, rng)
+        empty = ratercv.is_empty(slot, tables.K, tables.E, tables.N)
         result = bp.bp_decode_batch(slot, tables, [RNTI], settings=settings)
-        counts = {"passes": count, "iters": int(result.iters.sum()),
-                  "false": int(result.found.sum()),
+        counts = {"passes": count, "iters": int(result.iters[~empty].sum()),
+                  "false": int((result.found & ~empty).sum()),
                   "classes": np.bincount(result.cls, minlength=6)}
         return kind, E, key, counts
 
     payload = rng.integers(0, 2, (count, PAYLOAD)).astype(np.uint8)
     bits = chains.dci_encode(payload, RNTI, E)
     llr = channel.llr_bytes(bits, es_n0_db, rng)
-    slot, _ = ratercv.recover(llr.astype(np.int64), tables.K, tables.N)
+    slot, empty = ratercv.recover(llr.astype(np.int64), tables.K, tables.N)
 
+    # an empty slot completes as not found without a decode
     scl = scl_fixed.decode_scl_batch(slot, tables, LIST_SIZE, [RNTI])
-    scl_ok = scl.found & (scl.payload == payload).all(axis=1)
+    scl_ok = scl.found & ~empty & (scl.payload == payload).all(axis=1)
     counts = {"codewords": count, "scl_errors": int(count - scl_ok.sum())}
     if kind == BP:
         result = bp.bp_decode_batch(slot, tables, [RNTI], settings=settings)
-        correct = result.found & (result.payload == payload).all(axis=1)
+        found = result.found & ~empty
+        correct = found & (result.payload == payload).all(axis=1)
         counts.update(resolved=int(correct.sum()),
-                      false=int((result.found & ~correct).sum()),
+                      false=int((found & ~correct).sum()),
                       resolved_iters=int(result.iters[correct].sum()),
-                      iters=int(result.iters.sum()),
+                      iters=int(result.iters[~empty].sum()),
                       classes=np.bincount(result.cls, minlength=6))
     return kind, E, key, counts
 
 
-def chunks(kind, E, key, es_n0_db, total, seed, settings):
+def chunks(kind, E, key, es_n0_db, total, seed, settings, rule=BLOCK_RULE):
+    """Work items; every rule of one E sees the same codewords."""
     items = []
     for index, start in enumerate(range(0, total, CHUNK)):
-        sequence = np.random.SeedSequence([seed, E, kind, key, index])
+        sequence = np.random.SeedSequence([seed, E, kind, key if kind == SCL else 0, index])
         items.append((kind, E, key, es_n0_db, min(CHUNK, total - start),
-                      sequence.generate_state(1)[0], settings))
+                      sequence.generate_state(1)[0], settings, rule))
     return items
 
 
@@ -130,8 +144,8 @@ def accumulate(results):
 # ---------------------------------------------------------------------------
 # Measurement
 # ---------------------------------------------------------------------------
-def measure(run, settings, seed, pool, es_list):
-    """SCL sweep, then BP and noise-only passes at each E's crossing."""
+def measure(run, settings, seed, pool, es_list, rules=(BLOCK_RULE,)):
+    """SCL sweep, then BP and noise-only passes of every rule at each E's crossing."""
     grids = run["grids"]
     items = []
     for E in es_list:
@@ -145,27 +159,32 @@ def measure(run, settings, seed, pool, es_list):
         snrs = list(grids[E])
         rates = [sweep[(SCL, E, key)]["scl_errors"] / run["scl"] for key in range(len(snrs))]
         point = bler.crossing(snrs, rates, TARGET_BLER, floor=0.5 / run["scl"])
-        report[E] = {"snrs": snrs, "rates": rates, "point": point}
+        report[E] = {"snrs": snrs, "rates": rates, "point": point, "rules": {}}
         if point is not None:
-            items += chunks(BP, E, 0, point, run["bp"], seed, settings)
-            items += chunks(NOISE, E, 0, point, run["noise"], seed, settings)
+            for key, rule in enumerate(rules):
+                items += chunks(BP, E, key, point, run["bp"], seed, settings, rule)
+                items += chunks(NOISE, E, key, point, run["noise"], seed, settings, rule)
     measured = accumulate(pool.imap_unordered(run_chunk, items))
 
     for E in es_list:
         if report[E]["point"] is not None:
-            report[E]["bp"] = measured[(BP, E, 0)]
-            report[E]["noise"] = measured[(NOISE, E, 0)]
+            for key, rule in enumerate(rules):
+                report[E]["rules"][rule] = {"bp": measured[(BP, E, key)],
+                                            "noise": measured[(NOISE, E, key)]}
+            report[E].update(report[E]["rules"][rules[0]])
     return report
 
 
-def summarize(E, entry, run):
+def summarize(E, entry, run, rule=BLOCK_RULE):
     """Summary line and pass flag of one E."""
     head = f"E={E:<4d} K=64 L=8"
     if entry["point"] is None:
         return (f"{head} FAIL: SCL BLER does not cross {TARGET_BLER:g} between "
                 f"{entry['snrs'][0]} and {entry['snrs'][-1]} dB"), False
-    counts = entry["bp"]
-    noise = entry["noise"]
+    counts = entry["rules"][rule]["bp"]
+    noise = entry["rules"][rule]["noise"]
+    if rule != BLOCK_RULE:
+        head = f"{head} rule {rule!r}"
     share = counts["resolved"] / counts["codewords"]
     resolved_mean = counts["resolved_iters"] / max(counts["resolved"], 1)
     pass_mean = counts["iters"] / counts["codewords"]
@@ -201,6 +220,8 @@ def main(argv=None):
     parser.add_argument("--e", type=int, nargs="+", default=sorted(GRIDS), choices=sorted(GRIDS))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=2)
+    parser.add_argument("--compare", action="store_true",
+                        help="also measure the other qualifying rules of the CRC test")
     args = parser.parse_args(argv)
 
     run = RUNS["short" if args.short else "long"]
@@ -209,8 +230,10 @@ def main(argv=None):
     print(f"BP target, {'short' if args.short else 'long'} run: TERM {settings.term} "
           f"BP_ITER {settings.iter_cap} BP_SCALE {settings.scale} BP_SHIFT {settings.shift} "
           f"BP_STABLE {settings.stable} BP_OSC {settings.osc} BP_NOPROG {settings.noprog}")
+    rules = tuple(RULES) if args.compare else (BLOCK_RULE,)
+    print(f"A CRC pass counts for a word that passes {BLOCK_RULE!r} (the block's rule)")
     with multiprocessing.Pool(args.jobs) as pool:
-        report = measure(run, settings, args.seed, pool, args.e)
+        report = measure(run, settings, args.seed, pool, args.e, rules)
 
     passed = True
     for E in args.e:
@@ -220,6 +243,10 @@ def main(argv=None):
         line, ok = summarize(E, report[E], run)
         print(line)
         passed &= ok
+    for rule in rules[1:]:
+        for E in args.e:
+            line, _ = summarize(E, report[E], run, rule)
+            print(f"  compared, not the block's rule: {line}")
     print(f"BP target {'met' if passed else 'missed'} ({time.time() - start:.0f} s)")
     return 0 if passed else 1
 

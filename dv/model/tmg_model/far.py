@@ -32,7 +32,7 @@ CRC_BITS = 24
 CHUNK = 500
 
 # Es/N0 in dB where list-8 SCL reaches BLER 1e-3 with K = 64
-POINTS = {108: 2.9, 216: -0.25, 864: -6.68}
+POINTS = {108: 4.2, 216: -0.25, 864: -6.68}
 
 # BP descriptor fields of the BP target, registers at their reset values
 BP_CRC = bp.BpSettings(term=bp.TERM_CRC, iter_cap=20, scale=14)
@@ -371,6 +371,7 @@ def run_chunk(item):
             "scl_late": int(mode.scl_late.sum()),
             "scl_words": int(mode.scl_words.sum()),
             "scl_tests": int(mode.scl_tests.sum()),
+            "scl_tests_squared": int((mode.scl_tests ** 2).sum()),
             "bp_false": int((mode.false & mode.bp_found).sum()),
             "scl_false": int((mode.false & mode.scl_found).sum()),
             "recount_errors": mode.recount_errors,
@@ -420,9 +421,20 @@ def figures(entry, final_bits):
     }
 
 
-def verdict(totals):
+def final_check_low(entry, final_bits, sigmas=3.0):
+    """Lower bound of the final-check figure, mean minus three standard errors."""
+    count = entry["candidates"]
+    mean = entry["scl_tests"] / count
+    variance = max(entry["scl_tests_squared"] / count - mean * mean, 0.0)
+    return (mean - sigmas * np.sqrt(variance / count)) * 2.0 ** -final_bits
+
+
+def verdict(totals, final_bits):
     """(passed, reasons): a report seen, an estimate above its target or a recount
-    error fails the run. Targets are compared as integers in units of 2^-24."""
+    error fails the run. Targets are compared as integers in units of 2^-24. The
+    final-check figure also fails the run when it lies above the SCL target by
+    more than three standard errors, because the estimate assumes that every
+    CRC bit passes with probability one half."""
     reasons = []
     for (source, E, name), entry in sorted(totals.items()):
         count = entry["candidates"]
@@ -437,6 +449,10 @@ def verdict(totals):
         if entry["scl_charge"] > SCL_TARGET * count:
             reasons.append(f"{where}: SCL estimate {entry['scl_charge'] * UNIT / count:.3e} "
                            f"above L R 2^-24 = {SCL_TARGET * UNIT:.3e}")
+        if final_check_low(entry, final_bits[E]) > SCL_TARGET * UNIT:
+            reasons.append(f"{where}: SCL final-check figure "
+                           f"{entry['scl_tests'] * 2.0 ** -final_bits[E] / count:.3e} lies "
+                           f"above L R 2^-24 by more than three standard errors")
         if entry["bp_words"] * len(RNTIS) > BP_TARGET * count:
             reasons.append(f"{where}: BP estimate "
                            f"{entry['bp_words'] * len(RNTIS) * UNIT / count:.3e} above "
@@ -508,7 +524,7 @@ def main(argv=None):
           f"({', '.join(f'{final_bits[E]} at E={E}' for E in sorted(final_bits))}).")
     for line in report_lines(totals, final_bits):
         print(line)
-    passed, reasons = verdict(totals)
+    passed, reasons = verdict(totals, final_bits)
     for reason in reasons:
         print(f"FAIL: {reason}")
     print(f"False-report check {'passed' if passed else 'failed'} ({time.time() - start:.0f} s)")

@@ -46,13 +46,17 @@ def recover(llr_bytes, K, N, linked_bytes=None):
             accumulator[..., where] = saturate(accumulator[..., where]
                                                + source[..., start:stop])
 
-    received = np.zeros(N, dtype=bool)
-    received[positions] = True
-    empty = np.count_nonzero(accumulator[..., received], axis=-1) < K
-
     if mode not in (REPETITION, PUNCTURING):
         accumulator[..., E:] = SHORTENED_LLR
 
     slot = np.empty_like(accumulator)
     slot[..., subblock_indices(N)] = accumulator
-    return slot, empty
+    return slot, is_empty(slot, K, E, N)
+
+
+def is_empty(slot, K, E, N):
+    """Fewer than K nonzero LLRs at the positions that are neither punctured nor shortened."""
+    received = np.zeros(N, dtype=bool)
+    received[buffer_positions(K, E, N)] = True
+    accumulator = np.asarray(slot)[..., subblock_indices(N)]
+    return np.count_nonzero(accumulator[..., received], axis=-1) < K
