@@ -35,13 +35,6 @@ UNIT_DEFINES_tmg_scl = TMG_LIST_MAX=2 TMG_LOG2N_MAX_DEC=7
 UNIT_PARAMETERS_tmg_cmd = HP_ROB_DEPTH=4 NP_ROB_DEPTH=2 OCC_ENTRIES=4 SCAN_READS=2
 
 # ===========================================================================
-# Extra source lists
-# ===========================================================================
-# The UCI encoder instantiates the CRC calculator, whose list is not part of
-# the encoder's own.
-UNIT_LISTS_tmg_uci_enc = rtl/crc/crc.f
-
-# ===========================================================================
 # Floorplan per unit
 # ===========================================================================
 # The fakeram_256x128 macro is 84 um tall, so the store alone gets a core
