@@ -32,7 +32,6 @@ module tmg_ratercv_drain (
   localparam integer LEVEL_W = 4;
   localparam integer FIFO_W = ROW_W + ROW_DATA_W;
   localparam [LEVEL_W:0] CREDIT_LIMIT = 5'd8;
-  localparam integer COUNT_W = 10;
 
   input wire clk;
   input wire rst_n;
@@ -47,8 +46,7 @@ module tmg_ratercv_drain (
   output wire [ROW_W-1:0] st_wr_row;
   output wire [ROW_DATA_W-1:0] st_wr_data;
   output wire busy;
-  // nonzero LLRs drained from written positions, final once busy is low
-  output wire [COUNT_W-1:0] nonzero_count;
+  output wire [ROW_W+BANK_W:0] nonzero_count;
 
   // ===========================================================================
   // Sub-block interleaver tables
@@ -482,6 +480,9 @@ module tmg_ratercv_drain (
   // ===========================================================================
   // Nonzero count
   // ===========================================================================
+  // LLRs of written positions only, final once busy is low
+  localparam integer COUNT_W = ROW_W + BANK_W + 1;
+
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] phase_count;
 
