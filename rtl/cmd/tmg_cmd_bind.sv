@@ -7,7 +7,8 @@ bind tmg_cmd tmg_cmd_chk #(
     .JOB_W   (JOB_W),
     .RESULT_W(RESULT_W),
     .HP_DEPTH(HP_ROB_DEPTH),
-    .NP_DEPTH(NP_ROB_DEPTH)
+    .NP_DEPTH(NP_ROB_DEPTH),
+    .HP_ENTRY_W(ROB_HP_ENTRY_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -47,7 +48,34 @@ bind tmg_cmd tmg_cmd_chk #(
     .fetch_last_take({
       desc_rd_rsp_valid[1] && desc_rd_rsp_ready[1] && desc_rd_rsp_last[1],
       hp_fetch_rsp_valid && hp_fetch_rsp_ready && desc_rd_rsp_last[0]
-    })
+    }),
+    .abort_pulse({np_abort_pulse, hp_abort_pulse}),
+    .dispatch(dispatch),
+    .dispatch_ring(checked_ring),
+    .dispatch_entry(checked_entry),
+    .dispatch_tag(checked_tag),
+    .dispatch_check_status(checked_status),
+    .dispatch_job(checked_job),
+    .dispatch_rntis(checked_job_data[J_RNTI_LSB+:RNTI_MAX*RNTI_W]),
+    .dispatch_rnti_count(checked_job_data[J_RNTI_CNT_LSB+:3]),
+    .release_valid(release_valid),
+    .release_entry(release_entry),
+    .release_abort(release_abort),
+    .resend_valid(resend_valid),
+    .resend_entry(resend_entry),
+    .admit_pulse(u_admit.item_take),
+    .admit_entry(u_admit.item_entry),
+    .admit_leader(u_admit.leader_index),
+    .lookup_done(cache_rd_done_pulse && cache_rd_complete),
+    .lookup_found(cache_rd_found),
+    .lookup_rnti_idx(cache_rd_rnti_idx),
+    .lookup_rnti(cache_rd_rnti),
+    .lookup_engine(cache_rd_engine),
+    .lookup_bp_iters(cache_rd_bp_iters),
+    .lookup_bp_class(cache_rd_bp_class),
+    .lookup_retried(cache_rd_retried),
+    .lookup_metric(cache_rd_metric),
+    .lookup_payload(cache_rd_payload)
 );
 
 bind tmg_cmd_fetch tmg_cmd_fetch_chk #(
