@@ -119,7 +119,8 @@ R20   K = 64, E = 108: the 16 scrambled bits    High      A killed path's slot i
       1e-3 to 2e-2.                                       unchanged from the previous iteration.  ``test_capacity_empty``,
                                                                                                   ``test_capacity_short_list``,
                                                                                                   ``test_kills_several_leaves``,
-                                                                                                  ``test_pbch_kills``; ``make far``
+                                                                                                  ``test_pbch_kills``; ``bp``
+                                                                                                  ``test_second_test``; ``make far``
 R21   The false-report estimate multiplied      Medium    The estimate runs the decoder that      ``make far``; model tests
       words that had already passed the                   reports, counts each CRC bit once and   ``test_leaf_bits_cover_every_parity_bit_once``,
       scrambled bits by 2^-16, charging the               states its method, and the reports      ``test_full_list_is_charged_l_r_2_24``

@@ -213,7 +213,7 @@ class FalseReportTest(TopTest):
 class NoiseListEmpties(FalseReportTest):
     """Noise-only DCI candidates, L = 8 and four RNTIs, BP off, chosen with
     the model so that kills in three leaves or more lower the list capacity
-    and no path is left before the last leaf. Each record is NOT_FOUND from
+    to 0 and the job ends with no path left. Each record is NOT_FOUND from
     SCL, and the capacity register falls exactly as in the model."""
 
     max_cycles = 150_000
