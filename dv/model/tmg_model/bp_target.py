@@ -40,7 +40,7 @@ SETTINGS = bp.BpSettings(term=bp.TERM_CRC, iter_cap=20, scale=14, shift=0, stabl
 # Es/N0 grids in dB that bracket the SCL BLER 1e-3 point
 GRIDS = {
     216: (-1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75),
-    864: (-7.5, -7.25, -7.0, -6.75, -6.5, -6.25, -6.0, -5.75),
+    864: (-7.0, -6.75, -6.5, -6.25, -6.0, -5.75, -5.5, -5.25),
 }
 SHORT_GRIDS = {
     216: (-0.5, 0.0, 0.5, 1.0),
