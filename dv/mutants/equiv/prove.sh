@@ -3,10 +3,12 @@
 # prove.sh : equivalence proof of one mutant against its original file
 # ---------------------------------------------------------------------------
 # Usage: prove.sh ID. The mutant's row of table.csv gives the file, line, old
-# and new text; ID.eqy.in beside this script gives the proof.
+# and new text. ID.eqy.in beside this script gives an eqy proof, or ID.sby.in
+# a SymbiYosys proof whose tasks read gold.v and gate.v.
 set -euo pipefail
 id=$1
-root=$(cd "$(dirname "$0")/../../.." && pwd)
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
 work=$root/build/mutants/equiv/$id
 rm -rf "$work"
 mkdir -p "$work"
@@ -21,8 +23,29 @@ open(f"{work}/gold.v", "w").write("\n".join(lines))
 lines[number] = lines[number].replace(row["old"], row["new"])
 open(f"{work}/gate.v", "w").write("\n".join(lines))
 PY
-sed -e "s#@ROOT@#$root#g" -e "s#@WORK@#$work#g" "$root/dv/mutants/equiv/$id.eqy.in" > "$work/$id.eqy"
-cd "$work"
-eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1 || { tail -n 20 eqy.log >&2; exit 1; }
-grep -q "DONE (PASS" eqy.log
-echo "$id: equivalent"
+
+# eqy proof
+if [ -f "$here/$id.eqy.in" ]; then
+  sed -e "s#@ROOT@#$root#g" -e "s#@WORK@#$work#g" "$here/$id.eqy.in" > "$work/$id.eqy"
+  cd "$work"
+  eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1 || { tail -n 20 eqy.log >&2; exit 1; }
+  grep -q "DONE (PASS" eqy.log
+  echo "$id: equivalent"
+  exit 0
+fi
+
+# SymbiYosys proof
+# Every task must end in PASS, so a failed, unknown or missing task fails.
+if [ -f "$here/$id.sby.in" ]; then
+  sed -e "s#@ROOT@#$root#g" -e "s#@WORK@#$work#g" "$here/$id.sby.in" > "$work/$id.sby"
+  cd "$work"
+  sby -f "$id.sby" > sby.log 2>&1 || { grep "DONE\|summary" sby.log | tail -n 20 >&2; exit 1; }
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$id.sby" | grep -c '^[a-z]')
+  passed=$(grep -c "DONE (PASS, rc=0)" sby.log || true)
+  [ "$tasks" -gt 0 ] && [ "$passed" -eq "$tasks" ] || { echo "$id: $passed of $tasks tasks passed" >&2; exit 1; }
+  echo "$id: equivalent"
+  exit 0
+fi
+
+echo "$id: no proof file beside $0" >&2
+exit 1
