@@ -393,7 +393,9 @@ module tmg_scl (
   wire               fin_valid;
   wire               finishing;
 
-  assign seq_start = (state_reg == STATE_LOAD) && load_done;
+  // A load can end in a reset cycle, and the sequencer's start outranks its
+  // reset, so the start is held off in reset.
+  assign seq_start = rst_n && (state_reg == STATE_LOAD) && load_done;
   assign seq_stop  = aborting || ((state_reg == STATE_DECODE) && decode_end);
 
   tmg_scl_seq #(
