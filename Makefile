@@ -41,13 +41,14 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test test-long model-test scl-latency occasion occasion-ca bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-long model-test header-test scl-latency occasion occasion-ca bp-target bp-target-short bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
 	@echo "lint        Verilator and slang on each shipped build"
 	@echo "model-test  self-checks of the Python model"
-	@echo "test        model-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
+	@echo "header-test the register header against the specification and shared definitions"
+	@echo "test        model-test, header-test, then every test run but those tagged long (SELECT=\"...\" narrows it)"
 	@echo "test-long   the runs tagged long (dv/runs/README.rst), without the gate-level run"
 	@echo "scl-latency SCL cycles for N = 512, K = 164, L = 8 (target 1,200), unit and top level,"
 	@echo "            alone and on each engine under contention"
@@ -98,7 +99,11 @@ elab-%: $(LINT)/%.f
 model-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
-test: model-test
+# The register header against the specification and the shared definitions
+header-test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/header
+
+test: model-test header-test
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude-tag long --summary build/runs/summary.json $(SELECT)
 
 test-long:
@@ -142,16 +147,18 @@ occasion-ca:
 	@grep -h "CA occasion cycles" build/runs/top_occasion_ca*/run.log | sed 's/.*CA occasion cycles/CA occasion cycles/'
 
 # Share of DCIs that BP resolves at the SCL BLER 1e-3 point, on the bit-exact
-# model (target 80 % with at most 8 iterations on average).
+# model (target 80 % with at most 8 iterations on average). The long run also
+# measures the qualifying rules of the CRC test that the block does not use.
 bp-target:
-	cd dv/model && $(PYTHON) -m tmg_model.bp_target
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target --compare --jobs $(JOBS)
 
 bp-target-short:
-	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short
+	cd dv/model && $(PYTHON) -m tmg_model.bp_target --short --jobs $(JOBS)
 
 # DCI candidates of noise alone through BP and list-8 SCL with four RNTIs on
-# the bit-exact model: CRC tests per candidate and the bounds that they give.
-# The run fails on any reported DCI.
+# the bit-exact model at E = 108, 216 and 864: reports seen and the upper
+# estimate of each engine. The run fails on any reported DCI and on an
+# estimate above its target (L R 2^-24 for SCL, 2^-22 for BP).
 FAR_OUT := $(CURDIR)/build/far
 
 # $(call far_run,ARGUMENTS,REPORT)
@@ -166,7 +173,7 @@ far:
 
 far-short:
 	@mkdir -p $(FAR_OUT)
-	$(call far_run,--short,far_short.txt)
+	$(call far_run,--short --jobs 2,far_short.txt)
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
@@ -175,22 +182,27 @@ far-short:
 # run fails when the gap to the float decoder at BLER 1e-2 exceeds 0.25 dB.
 BLER     := $(PYTHON) -m tmg_model.bler --payload 40 --list 8 --max-gap 0.25
 BLER_216 := --e 216 --snr -2 -1.75 -1.5 -1.25 -1 -0.75 -0.5
-BLER_864 := --e 864 --snr -8.5 -8.25 -8 -7.75 -7.5 -7.25 -7
+BLER_864 := --e 864 --snr -8.5 -8.25 -8 -7.75 -7.5 -7.25 -7 -6.75 -6.5
 BLER_OUT := $(CURDIR)/build/bler
 
 # $(call bler_run,ARGUMENTS,REPORT)
 bler_run = cd dv/model && $(BLER) $(1) > $(BLER_OUT)/$(2); status=$$?; \
            cat $(BLER_OUT)/$(2); exit $$status
 
+# Both points run even when the first misses, and the target fails after them.
 bler:
 	@mkdir -p $(BLER_OUT)
-	$(call bler_run,$(BLER_216) --codewords 4000,e216.txt)
-	$(call bler_run,$(BLER_864) --codewords 4000,e864.txt)
+	@failed=0; \
+	( $(call bler_run,$(BLER_216) --codewords 4000,e216.txt) ) || failed=1; \
+	( $(call bler_run,$(BLER_864) --codewords 4000,e864.txt) ) || failed=1; \
+	exit $$failed
 
 bler-short:
 	@mkdir -p $(BLER_OUT)
-	$(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt)
-	$(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt)
+	@failed=0; \
+	( $(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt) ) || failed=1; \
+	( $(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt) ) || failed=1; \
+	exit $$failed
 
 # ---------------------------------------------------------------------------
 # CI

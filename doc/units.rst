@@ -195,7 +195,7 @@ The scheduler's ports are given in the following listing.
    output                   rr_done_ready
    input  [SLOT_W-1:0]      rr_done_slot
    input  [1:0]             rr_done_err        // AXI response code
-   input                    rr_done_all_zero
+   input                    rr_done_all_zero   // empty slot, completes as not found
    // code construction
    output                   cc_req_valid
    input                    cc_req_ready
@@ -259,6 +259,10 @@ The rate-recovery unit's ports are given in the following listing.
    output [SLOT_W-1:0]      st_wr_slot
    output [ROW_W-1:0]       st_wr_row
    output [ROW_DATA_W-1:0]  st_wr_data
+
+``rr_done_all_zero`` is set when fewer than K LLRs of the slot are nonzero at the positions that
+are neither punctured nor shortened, counted after the saturating repetition and linked sums as
+the drain writes the rows, so an all-zero slot is included.
 
 7. tmg_llr_store
 ================
@@ -354,19 +358,26 @@ The engine's sizes follow two macros of the shared definitions, so one RTL build
 shipped engine and the reduced engine that the layout takes. The macros are given in the
 following table.
 
-=====================  =======  =======  ===================================================
-Macro                  Shipped  Layout   Sizes that follow it
-=====================  =======  =======  ===================================================
-``TMG_LIST_MAX``       8        2        Paths (PE lanes, leaf units, list slots, partial
-                                         sums, decided bits, CRC states), path index width,
-                                         sorter lanes (two per path)
-``TMG_LOG2N_MAX_DEC``  9        7        Channel array (N/16 rows), path LLR blocks (stages 1
-                                         to log2 N - 1), partial-sum stages, frozen set
-=====================  =======  =======  ===================================================
+=====================  =======  =======  ========  ==========================================
+Macro                  Shipped  Layout   Accepted  Sizes that follow it
+=====================  =======  =======  ========  ==========================================
+``TMG_LIST_MAX``       8        2        2, 8      Paths (PE lanes, leaf units, list slots,
+                                                   partial sums, decided bits, CRC states),
+                                                   path index width, sorter lanes (two per
+                                                   path)
+``TMG_LOG2N_MAX_DEC``  9        7        7 to 9    Channel array (N/16 rows), path LLR blocks
+                                                   (stages 1 to log2 N - 1), partial-sum
+                                                   stages, frozen set
+=====================  =======  =======  ========  ==========================================
 
-``TMG_LIST_MAX`` must be 2 or 8, because the sorter accepts no other list maximum. A reduced
-engine decodes list sizes up to ``TMG_LIST_MAX`` and N up to 2^``TMG_LOG2N_MAX_DEC``, and a
-job beyond either must not be offered to it. Its ports keep the shipped widths. The unit run
+A value outside the accepted range stops elaboration in lint, the synthesis elaboration check
+and the simulator, because the engine then instantiates a module that does not exist
+(``tmg_unsupported_scl_list_max`` or ``tmg_unsupported_scl_log2n_max_dec``). The list-size
+input of the sorter names lists up to 2^(2^w - 1) with w bits, which matches its outputs only
+at 2 and 8 paths. The table rows and the channel array need N of at least two windows of 64
+LLRs, and a store slot holds N up to 512. A reduced engine decodes list sizes up to
+``TMG_LIST_MAX`` and N up to 2^``TMG_LOG2N_MAX_DEC``, and a job beyond either must not be
+offered to it. Its ports keep the shipped widths. The unit run
 ``scl_reduced`` runs the unit testbench on the layout's sizes.
 
 10. tmg_sorter
@@ -471,7 +482,14 @@ checker holds. The watchdog counts while the engine loads and iterates, and a de
 cycle of the expiry wins. An abort returns ``ST_ABORTED`` with class not run and ``res_iters``
 equal to the trace beats already given, also when an outcome was waiting to be returned. An
 uncorrectable row and an all-zero input report 0 iterations. ``trace_u`` and ``trace_x`` are 0 at
-and past N, and ``trace_u`` is 0 at frozen positions.
+and past N, and ``trace_u`` is 0 at frozen positions. ``trace_crc_pass`` is the CRC test of the
+iteration's word before the rule that counts a pass only with a G-matrix pass or no flip, so a
+beat can show a pass in an iteration that goes on.
+
+A reduced build elaborates only with ``TMG_BP_PES`` from N/4 to N/2 of its largest decode N,
+because the schedule takes one or two passes a stage. Other counts stop elaboration on a missing
+module whose name gives the fault (``tmg_unsupported_bp_pes_below_n_over_4`` or
+``tmg_unsupported_bp_pes_above_n_over_2``).
 
 12. Scheduler changes for BP and watchdogs
 ==========================================

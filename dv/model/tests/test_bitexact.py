@@ -89,10 +89,12 @@ def test_rate_recovery_modes():
     rng = np.random.default_rng(SEED + 1)
     for K, E, N in ((40, 216, 256), (100, 140, 256), (40, 864, 512), (56, 864, 512), (64, 64, 64)):
         data = rng.integers(-20, 21, E)
-        slot, all_zero = ratercv.recover(data, K, N)
+        slot, empty = ratercv.recover(data, K, N)
         reference = ratematch.rate_recover(data.astype(float), K, N, known_zero=31.0)
         assert np.array_equal(slot, np.clip(reference, -31, 31).astype(np.int64))
-        assert not all_zero
+        received = np.unique(ratematch.buffer_positions(K, E, N))
+        nonzero = np.count_nonzero(slot[construct.subblock_indices(N)][received])
+        assert empty == (nonzero < K)
         mode = construct.rate_matching_mode(K, E, N)
         y = slot[construct.subblock_indices(N)]
         if mode == construct.PUNCTURING:
@@ -121,9 +123,52 @@ def test_rate_recovery_linked_after_primary():
     assert zero
 
 
-def test_all_zero_flag_for_shortening():
-    slot, zero = ratercv.recover(np.zeros(100, dtype=np.int64), 60, 128)
-    assert not zero and (slot == 31).sum() == 28
+def received_job(K, E, N, nonzero, rng):
+    """Bytes whose slot has exactly `nonzero` nonzero LLRs at received positions."""
+    positions = ratematch.buffer_positions(K, E, N)
+    first = np.unique(positions, return_index=True)[1]
+    data = np.zeros(E, dtype=np.int64)
+    chosen = rng.choice(first, nonzero, replace=False)
+    data[chosen] = rng.choice([-1, 1], nonzero) * rng.integers(1, 128, nonzero)
+    return data
+
+
+@pytest.mark.parametrize("K,E,N", [(40, 108, 128), (100, 140, 256), (60, 100, 128),
+                                   (56, 864, 512), (64, 64, 64), (164, 8192, 512)])
+def test_empty_slot_rule(K, E, N):
+    rng = np.random.default_rng(SEED + K + E)
+    for nonzero, expected in ((K - 1, True), (K, False), (0, True)):
+        data = received_job(K, E, N, nonzero, rng)
+        slot, empty = ratercv.recover(data, K, N)
+        assert empty == expected, (nonzero, K)
+    # batch form agrees row by row
+    everything = min(E, N)
+    rows = np.stack([received_job(K, E, N, count, rng) for count in (K - 1, K, everything)])
+    _, empty = ratercv.recover(rows, K, N)
+    assert empty.tolist() == [True, False, False]
+
+
+def test_empty_slot_leaves_out_shortened_and_punctured():
+    # shortened positions hold +31 and do not count, so zeros alone are empty
+    slot, empty = ratercv.recover(np.zeros(100, dtype=np.int64), 60, 128)
+    assert empty and (slot == 31).sum() == 28
+
+    # sums that cancel to zero in repetition do not count either
+    K, E, N = 40, 256, 128
+    data = np.zeros(E, dtype=np.int64)
+    data[:K] = 7
+    data[N:N + K] = -7
+    assert ratercv.recover(data, K, N)[1]
+    data[N:N + K] = 7
+    assert not ratercv.recover(data, K, N)[1]
+
+    # punctured positions read 0 and are not received, so K received LLRs suffice
+    K, E, N = 40, 100, 256
+    assert construct.rate_matching_mode(K, E, N) == construct.PUNCTURING
+    data = np.zeros(E, dtype=np.int64)
+    data[:K] = -3
+    slot, empty = ratercv.recover(data, K, N)
+    assert not empty and np.count_nonzero(slot) == K
 
 
 # ---------------------------------------------------------------------------
@@ -198,7 +243,7 @@ def random_job(rng):
 def scalar_trace(events):
     return [(e.kind, (e.leaf.start, e.leaf.size, e.leaf.kind), e.step,
              tuple((p.slot, p.parent, p.candidate, p.metric, p.alive) for p in e.paths),
-             e.killed) for e in events]
+             e.killed, e.capacity) for e in events]
 
 
 @pytest.mark.parametrize("case", range(12))
@@ -210,6 +255,7 @@ def test_against_scalar_reading(case):
         scalar = ScalarScl(slot, tables, list_size, rntis)
         outcome = scalar.run()
         assert scalar_trace(result.trace) == scalar.trace
+        assert result.capacity == scalar.leaf_capacity
         if outcome is None:
             assert result.early_stop
         else:
@@ -235,3 +281,59 @@ def test_batch_equals_single():
         assert single.metric == batch.metric[row]
         assert np.array_equal(single.payload, batch.payload[row])
     assert 0 < batch.found.sum() < 24
+
+
+# ---------------------------------------------------------------------------
+# List capacity
+# ---------------------------------------------------------------------------
+def noise_jobs(job_type, count, seed):
+    rng = np.random.default_rng(seed)
+    if job_type == codecon.JOB_DCI:
+        tables = dci_tables(40, 108)
+    else:
+        tables = codecon.build_tables(codecon.JOB_PBCH, 9, 56, 864)
+    llr = rng.normal(0, 12, (count, tables.E))
+    slot, _ = ratercv.recover(quantize(llr), tables.K, tables.N)
+    return tables, slot
+
+
+@pytest.mark.parametrize("job_type", [codecon.JOB_DCI, codecon.JOB_PBCH])
+def test_capacity_falls_with_every_kill(job_type):
+    tables, slot = noise_jobs(job_type, 40, SEED + 6)
+    rntis = [0x4601, 0x1C2B, 0x8D37, 0xFFFF]
+    held_back = 0
+    for row in range(slot.shape[0]):
+        result = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
+        capacity = 8
+        live = 1
+        leaf_index = 0
+        leaves = scl_fixed.plan_leaves(tables.frozen)
+        for event in result.trace:
+            if event.kind == "kill":
+                capacity -= len(event.killed)
+            if event.kind == "sort":
+                assert len(event.paths) == min(capacity, 2 * live)
+                held_back += len(event.paths) < min(8, 2 * live)
+            assert event.capacity == capacity
+            live = len(event.paths)
+            leaf_index = leaves.index(event.leaf)
+        assert result.capacity[leaf_index] == capacity
+        assert result.capacity == sorted(result.capacity, reverse=True)
+        assert len(result.capacity) == len(leaves) or result.early_stop
+        if result.early_stop:
+            assert result.capacity[-1] >= 0 and not result.found
+    # sorts after a kill keep fewer paths than the list holds, which the
+    # rule that refills killed slots never does
+    assert held_back > 0
+
+
+def test_capacity_batch_equals_single():
+    tables, slot = noise_jobs(codecon.JOB_DCI, 24, SEED + 7)
+    rntis = [0x4601, 0x1C2B]
+    batch = scl_fixed.decode_scl_batch(slot, tables, 8, rntis)
+    for row in range(slot.shape[0]):
+        single = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
+        assert single.early_stop == batch.early_stop[row]
+        if not single.early_stop:
+            assert single.capacity[-1] == batch.capacity[row]
+    assert (batch.capacity < 8).any() and batch.early_stop.any()
