@@ -21,6 +21,7 @@ HEADER_ONLY = {
     "TMG_BP_THRESHOLD_MASK": "BP threshold bits 5:0 (register map)",
     "TMG_WDOG_MASK": "watchdog limit bits 19:0 (register map)",
     "TMG_CTRL_EN_MASK": "both ring enable bits",
+    "TMG_SCL_EN_MASK": "both SCL engine enable bits",
     "TMG_IRQ_ALL": "every interrupt cause",
     "TMG_RING_SIZE_MASK": "SIZE register width",
     "TMG_RING_INDEX_MASK": "PI and CI width",
@@ -66,6 +67,9 @@ LIMITS = [
     "RING_SIZE_MIN", "RING_SIZE_MAX", "DESC_BYTES", "REC_BYTES", "R_PAYLOAD_LSB",
     "PAYLOAD_W",
 ]
+
+# Header codes that name a definition under a second name
+ALIASES = {"TMG_ENGINE_SCL0": "ENG_SCL"}
 
 # Record fields whose width has a name of its own in the definitions
 RECORD_WIDTHS = {
@@ -255,9 +259,9 @@ def test_scl_enable_bits(defs, header, spec):
     in_defs = {n[7:-4]: v for n, v in defs.items()
                if n.startswith("SCL_EN_") and n.endswith("_BIT")}
     assert {n[:-3]: lsb for n, (lsb, _) in table.items()} == in_defs
-    in_header = {n[11:]: v for n, v in plain.items()
-                 if n.startswith("TMG_SCL_EN_") and n != "TMG_SCL_EN_RESET"}
-    assert in_header == {n: 1 << lsb for n, (lsb, _) in table.items()}
+    in_header = {n[11:]: v for n, v in plain.items() if n.startswith("TMG_SCL_EN_")
+                 and n != "TMG_SCL_EN_RESET" and n not in HEADER_ONLY}
+    assert in_header == {n[:-3]: 1 << lsb for n, (lsb, _) in table.items()}
 
 
 def test_error_unit_fields(defs, header, spec):
@@ -347,8 +351,11 @@ def test_codes(defs, header, prefix, header_prefix):
     in_defs = {n[len(prefix):]: v for n, v in defs.items()
                if n.startswith(prefix) and not n.endswith(("_W", "_LSB", "_BIT"))}
     in_header = {n[len(header_prefix):]: v for n, v in plain.items()
-                 if n.startswith(header_prefix) and n not in HEADER_ONLY}
+                 if n.startswith(header_prefix) and n not in HEADER_ONLY and n not in ALIASES}
     assert in_defs == in_header
+    for alias, name in ALIASES.items():
+        if alias.startswith(header_prefix):
+            assert plain[alias] == defs[name], alias
 
 
 def test_status_codes_in_spec(defs, spec):
