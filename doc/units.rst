@@ -494,13 +494,12 @@ module whose name gives the fault (``tmg_unsupported_bp_pes_below_n_over_4`` or
 12. Scheduler changes for BP and watchdogs
 ==========================================
 
-``tmg_bsched`` has a BP port set beside the SCL one, and the SCL watchdog. The new ports are
-given in the following listing.
+``tmg_bsched`` has a BP port set beside the SCL engines' lanes, and the SCL watchdogs
+(``wdog_scl`` and ``scl_wdog_pulse`` are listed in section 5). The BP ports are given in the
+following listing.
 
 .. code-block:: verilog
 
-   input  [WDOG_W-1:0]      wdog_scl
-   output                   scl_wdog_pulse
    input                    bp_next_free
    output                   bp_next_discard_pulse
    output                   bp_job_valid
@@ -524,12 +523,12 @@ given in the following listing.
    input  [PAYLOAD_W-1:0]   bp_res_payload
    output                   bp_abort_pulse
 
-The SCL watchdog lives in the scheduler. With a job accepted by SCL in cycle a, a result
-offered by cycle a + ``WDOG_SCL`` + 1 is kept; otherwise ``scl_abort_pulse`` and
-``scl_wdog_pulse`` are high in cycle a + ``WDOG_SCL`` + 2, and the result that follows counts as
+The SCL watchdogs live in the scheduler, one counter per engine. With a job accepted by SCL
+engine e in cycle a, a result offered by cycle a + ``WDOG_SCL`` + 1 is kept; otherwise lane e
+of ``scl_abort_pulse`` and ``scl_wdog_pulse`` is high in cycle a + ``WDOG_SCL`` + 2, and the result that follows counts as
 the expiry. No expiry is taken while the job's ring is aborting. A BP store error is retried
-from memory and goes back to BP; an SCL store error or expiry is retried and goes back to SCL,
-and BP is not run again.
+from memory and goes back to BP; an SCL store error or expiry is retried and goes back to the
+SCL queue, where either engine can take it, and BP is not run again.
 
 13. tmg_uci_enc
 ===============
