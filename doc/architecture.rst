@@ -375,13 +375,22 @@ pass. ``TERM`` is the descriptor's termination mode, and S, O and P are the regi
 ============  =============================================================================
 Class         Condition at iteration t
 ============  =============================================================================
-Resolved      G-matrix mode: both tests pass. CRC mode: the CRC test passes. Both mode:
-              both tests pass.
+Resolved      The CRC test passes on a qualified word (below). G-matrix mode and both
+              mode: the G-matrix test passes as well.
 Converged     G-matrix mode: the G-matrix test passes (the CRC test has failed). Any mode:
               the stable count reaches S.
 Oscillation   The oscillation count reaches O.
 Unconverged   t equals ``BP_ITER``, or the no-progress count reaches P.
 ============  =============================================================================
+
+A word u_t is qualified when the G-matrix test passes or when t >= 2 and f_t = 0, so the
+word of the first iteration is qualified only by the G-matrix test. The rule holds in every
+mode, and in the G-matrix and both modes the G-matrix test already qualifies the word. A
+CRC pass of a word that is not qualified does not end the pass. Both qualifying tests are
+independent of the CRC, so only qualified words are tested against it. A candidate of noise
+alone runs 9.4 to 10.3 iterations on average (``make far``), and testing the word of each with
+R RNTIs would report a false DCI at about 10 R 2^-24 a candidate, more than BP's share of at
+most 2^-22. The figures that chose the rule are given in section 7.6.
 
 The counts start at 0 with the job and are updated at every iteration before the rules are
 taken. The stable count is incremented when f_t = 0 and cleared otherwise. The oscillation
@@ -396,6 +405,30 @@ converged and counts an internal error. Every miss goes to the SCL queue of its 
 its class and iteration count, which its record reports. The BP watchdog counts cycles from
 the job's acceptance; when it reaches ``WDOG_BP`` the engine abandons the job, which goes to
 SCL with class watchdog and the iterations completed.
+
+7.6 Choice of the qualifying test
+---------------------------------
+
+Three qualifying tests were measured on the bit-exact model with the BP target's settings
+(``TERM`` CRC, ``BP_ITER`` 20, ``BP_SCALE`` 14, registers at reset), DCI with K = 64 on QPSK
+over AWGN at the Es/N0 where list-8 SCL reaches BLER 1e-3, on the same 20,000 DCIs for each
+test (``make bp-target``). The results are given in the following table.
+
+=================  ===================  ===================
+Qualifying test    E = 216 (+0.46 dB)   E = 864 (-5.57 dB)
+=================  ===================  ===================
+G or unchanged     98.1 %, 4.14         97.9 %, 5.41
+G only             97.0 %, 4.12         96.6 %, 5.40
+Unchanged only     98.0 %, 5.05         97.8 %, 6.32
+=================  ===================  ===================
+
+Each cell gives the share of DCIs that BP resolves and the mean iterations of those
+resolved. G or unchanged is the rule of the block because it resolves the most DCIs at
+both E with the iterations of G only, while unchanged only takes about one iteration more.
+Its false-report estimate, the distinct words whose CRC BP tested
+times R 2^-24, is at most 2.5e-8 a candidate of noise alone against the 2^-22 (2.4e-7)
+of BP's share, with four RNTIs at E = 108, 216 and 864 (``make far``, 20,000 candidates a
+point of each noise source).
 
 8. Memories
 ===========
