@@ -13,11 +13,15 @@
 # left out of the defaults runs only by name. A task passes only
 # when SymbiYosys exits 0 and its status file starts with PASS, so a failed,
 # undecided, errored or timed-out task fails the target, as does a folder
-# without its job file or with an unreadable task list.
+# without its job file or with an unreadable task list. A bounded task proves
+# nothing past its depth, so one among the defaults fails the target too
+# (BOUNDED).
 FORMAL_OUT     := build/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS    ?= 3
 FORMAL_NAMES    = $(notdir $(patsubst %/,%,$(wildcard dv/formal/*/)))
+# The longest tasks start first, so that the last ones to end are short
+FORMAL_FIRST   ?= rob_order/prove_shipped cmd_order/cover bsched_jobs/cover
 
 .PHONY: formal-tasks
 
@@ -39,6 +43,7 @@ formal_task = \
   result=$$(awk 'NR == 1 { print $$1 }' $$work/status 2>/dev/null); \
   [ $$code -eq 124 ] && result=TIMEOUT; \
   [ -n "$$result" ] || result=ERROR; \
+  [ "$$mode" = bmc ] && [ "$$result" = PASS ] && result=BOUNDED; \
   case "$$mode" in \
     bmc)   scope="bounded, depth $${depth:-20}" ;; \
     cover) scope="cover, depth $${depth:-20}" ;; \
@@ -65,7 +70,12 @@ formal:
 	  fi; \
 	  tasks=$$(cd dv/formal/$$name && sby --dumpdefaults $$name.sby) || { \
 	    printf 'formal  %-12s %-12s %-8s %s\n' $$name - ERROR "task list unreadable"; failed=1; continue; }; \
-	  for task in $${tasks:-default}; do pairs="$$pairs formal-task/$$name/$$task"; done; \
+	  for task in $${tasks:-default}; do \
+	    case " $(FORMAL_FIRST) " in \
+	      *" $$name/$$task "*) pairs="formal-task/$$name/$$task $$pairs" ;; \
+	      *) pairs="$$pairs formal-task/$$name/$$task" ;; \
+	    esac; \
+	  done; \
 	done; \
 	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-tasks FORMAL_PAIRS="$$pairs" || failed=1; \
 	echo "formal: $$(( $$(date +%s) - begin )) s with $(FORMAL_JOBS) jobs"; \

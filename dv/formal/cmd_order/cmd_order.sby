@@ -2,7 +2,7 @@
 # cmd_order.sby : completion order of the command processor
 # ---------------------------------------------------------------------------
 [tasks]
-bmc default
+bmc
 cover default
 cover_occ
 
