@@ -322,13 +322,12 @@ covers the longest legal job of that engine (for BP, 63 iterations at N = 512 an
 load). A limit of 0 makes every job expire at once.
 
 The reset values of the BP registers, with the descriptor settings ``TERM`` CRC, ``BP_ITER``
-20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. At the Es/N0
-where list-8 SCL reaches BLER 1e-3 for DCI with K = 64 (-0.25 dB for E = 216, -6.68 dB for
-E = 864, QPSK over AWGN), BP resolves 92.3 % and 81.2 % of the transmitted DCIs with a mean
-of 4.83 and 6.80 iterations, and a candidate of noise alone ends after 9.6 and 9.3 iterations
-on average, through the no-progress rule (``make bp-target``, 100,000 codewords per SCL point
-and 20,000 DCIs at each crossing). A scale of 10 or less, a shift above 0 or the mode both
-resolves fewer than 80 % at E = 864.
+20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. With the list
+capacity and the qualifying test of the architecture document (sections 6.4 and 7.6), list-8
+SCL reaches BLER 1e-3 for DCI with K = 64 at +0.46 dB (E = 216) and -5.57 dB (E = 864), QPSK
+over AWGN, and there BP resolves 98.1 % and 97.9 % of the transmitted DCIs with a mean of
+4.14 and 5.41 iterations (``make bp-target``, 20,000 DCIs at each point). A candidate of noise
+alone ends after 9.4 to 10.3 iterations on average (``make far``).
 
 3.7 Error unit
 --------------

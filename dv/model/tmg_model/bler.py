@@ -96,7 +96,10 @@ def main(argv=None):
         if result["gap"] is None:
             print("gap not measured: a curve does not cross 1e-2 in the swept range")
             return 1
-        return 0 if result["gap"] <= args.max_gap else 1
+        if result["gap"] > args.max_gap:
+            print(f"target missed: gap {result['gap']:.2f} dB above {args.max_gap} dB")
+            return 1
+        return 0
     return 0
 
 
