@@ -52,10 +52,10 @@ T15   Top level: reset in mid-traffic, APB access    ``top_*``             Desig
       in the first cycle after reset
 T16   Top level: random jobs with backpressure and   ``top_*``             Scoreboard
       random initial datapath state
-T17   Formal: completion ordering, record tags,      ``formal``            Bounded check, depth 28,
-      phase after body                                                     rings of 4, reorder
-                                                                           buffers 2, group table
-                                                                           and cache 4
+T17   Formal: completion ordering, record tags       ``formal``            k-induction, depth 2,
+      and fields of every record kind, phase after   (``rob_order``)       reorder buffers 2 + 2,
+      body, at the reorder buffers and the                                 4 + 2 and 16 + 4
+      completion writer
 T18   Formal: pointer memory no-alias rule           ``formal``            k-induction, depth 8,
                                                                            4 paths, 3 stages
 T19   BP engine: every iteration's decisions,        ``bp*``               Model trace and result,
