@@ -361,6 +361,16 @@ def main():
     changed = changed_lines(args.since) if args.since else None
     pools, details = candidates(units, taken, changed)
     wanted = {"control": (args.count + 1) // 2, "datapath": args.count // 2}
+
+    # Changed lines can all fall in one pool, so a draw since a revision takes
+    # the shortfall of one pool from the other.
+    if args.since:
+        for kind, other in (("control", "datapath"), ("datapath", "control")):
+            short = wanted[kind] - len(pools[kind])
+            if short > 0:
+                wanted[kind] -= short
+                wanted[other] += short
+                print(f"{short} {kind} rows drawn as {other}", file=sys.stderr)
     for kind, count in wanted.items():
         if len(pools[kind]) < count:
             sys.exit(f"error: {len(pools[kind])} {kind} lines left, {count} wanted")
