@@ -41,8 +41,9 @@ T8    Store: arbitration, injected errors            ``llr_store``         Data,
 T9    Code construction over every DCI K and PBCH    ``codecon``           Model tables, ROM vs py3gpp
 T10   Scheduler: order, priority bound, slot         ``bsched``            One result per job
       reuse, abort, read errors, all-zero, retry
-T11   SCL at L = 1, 2, 4, 8, N = 32 to 512           ``scl``               Survivors after each sort,
-                                                                           results, kills
+T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, list     ``scl``,              Survivors after each sort,
+      capacity, a one-cycle reset at the end of a    ``scl_short_reset``   results, kills, capacity
+      channel load
 T12   SCL latency, N = 512, K = 164, L = 8           ``scl``               Cycle count
 T13   Top level: DCI and PBCH, noise-free and        ``top_*``             Records vs model and
       AWGN, L = 1                                                          py3gpp payloads
@@ -59,7 +60,9 @@ T17   Formal: completion ordering, record tags       ``formal``            k-ind
 T18   Formal: pointer memory no-alias rule           ``formal``            k-induction, depth 8,
                                                                            4 paths, 3 stages
 T19   BP engine: every iteration's decisions,        ``bp*``               Model trace and result,
-      classes, shifts, scales, watchdog, abort                             iteration time
+      classes, shifts, scales, watchdog, abort, the                        iteration time
+      qualifying test of a CRC pass (the first
+      iteration alone in ``bp_term``)
 T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``     Spec 5.3 reference,
       review cases R2, R6, R12 to R15                                      records
 T21   UCI encoder over A, N, modes, errors, abort    ``uci``               Model output image,
