@@ -116,20 +116,38 @@ module tmg_crc_calc #(
   // The count is split into powers of two, largest first, and each set bit
   // shifts in the next chunk of the beat. This keeps the loop shallow for
   // every count from 1 to DATA_W.
+  //
+  // in_start arrives late and fans out wide, so it is kept off the largest
+  // chunk. The shift is linear, so that chunk shifts the held remainder, the
+  // start state and the data apart, and the start is selected after it.
   generate
     for (poly_index = 0; poly_index < POLYS; poly_index = poly_index + 1) begin : g_poly
       localparam [23:0] TERMS = poly_terms(poly_index);
       localparam [23:0] KEEP = poly_keep(poly_index);
       localparam [23:0] ONES_STATE = crc_after_ones(TERMS);
+      localparam integer FIRST_STAGE = COUNT_W - 1;
 
+      reg     [       23:0] held_shift;
+      reg     [       23:0] start_shift;
       reg     [       23:0] chain;
       reg     [COUNT_W-1:0] offset;
       reg     [ DATA_W-1:0] chunk_data;
       integer               stage;
 
       always @(*) begin
-        chain = in_start ? (in_ones ? ONES_STATE : 24'd0) : (crc_reg & KEEP);
-        for (stage = COUNT_W - 1; stage >= 0; stage = stage - 1) begin
+        // Largest chunk
+        held_shift  = crc_reg & KEEP;
+        start_shift = ONES_STATE;
+        chain       = 24'd0;
+        if (in_count[FIRST_STAGE]) begin
+          held_shift  = crc_shift(held_shift, {DATA_W{1'b0}}, 1 << FIRST_STAGE, TERMS);
+          start_shift = crc_shift(start_shift, {DATA_W{1'b0}}, 1 << FIRST_STAGE, TERMS);
+          chain       = crc_shift(chain, in_data, 1 << FIRST_STAGE, TERMS);
+        end
+        chain = chain ^ (in_start ? (in_ones ? start_shift : 24'd0) : held_shift);
+
+        // Smaller chunks
+        for (stage = FIRST_STAGE - 1; stage >= 0; stage = stage - 1) begin
           offset     = in_count & ~((1 << (stage + 1)) - 1);
           chunk_data = in_data >> offset;
           if (in_count[stage]) begin
