@@ -104,27 +104,36 @@ module tmg_crc_check #(
   // ===========================================================================
   // Beats to the calculator
   // ===========================================================================
-  wire               beat_valid;
-  wire               beat_last;
-  wire [COUNT_W-1:0] beat_count;
-  wire [       23:0] remainder;
-  wire               remainder_valid;
+  reg                 beat_last_reg;
+  reg  [ COUNT_W-1:0] beat_count_reg;
+  wire                beat_valid;
+  wire [LENGTH_W-1:0] remaining_next;
+  wire                beat_last_next;
+  wire [        23:0] remainder;
+  wire                remainder_valid;
 
+  // The count and last flag of a beat are registered with its remaining
+  // length, so the length compare does not sit in front of the calculator.
   assign beat_valid = busy_reg && (remaining_reg != {LENGTH_W{1'b0}});
-  assign beat_last  = (remaining_reg <= LENGTH_BEAT);
-  assign beat_count = beat_last ? remaining_reg[COUNT_W-1:0] : BEAT_W[COUNT_W-1:0];
+  assign remaining_next = accept ? in_length
+      : (beat_last_reg ? {LENGTH_W{1'b0}} : remaining_reg - LENGTH_BEAT);
+  assign beat_last_next = (remaining_next <= LENGTH_BEAT);
 
   always @(posedge clk) begin
     if (accept) begin
       payload_reg   <= {{(PADDED_W - PAYLOAD_W) {1'b0}}, in_payload};
-      remaining_reg <= in_length;
+      remaining_reg <= remaining_next;
       expected_reg  <= descrambled;
       first_reg     <= 1'b1;
       ones_reg      <= in_ones;
     end else if (busy_reg) begin
       payload_reg   <= payload_reg >> BEAT_W;
-      remaining_reg <= beat_last ? {LENGTH_W{1'b0}} : remaining_reg - LENGTH_BEAT;
+      remaining_reg <= remaining_next;
       first_reg     <= 1'b0;
+    end
+    if (accept || busy_reg) begin
+      beat_last_reg  <= beat_last_next;
+      beat_count_reg <= beat_last_next ? remaining_next[COUNT_W-1:0] : BEAT_W[COUNT_W-1:0];
     end
   end
 
@@ -140,8 +149,8 @@ module tmg_crc_check #(
       .in_ones  (ones_reg),
       .in_poly  (POLY_CRC24C),
       .in_data  (payload_reg[BEAT_W-1:0]),
-      .in_count (beat_count),
-      .in_last  (beat_last),
+      .in_count (beat_count_reg),
+      .in_last  (beat_last_reg),
       .out_valid(remainder_valid),
       .out_crc  (remainder)
   );

@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_crc_check_chk.sv : handshake and latency of the CRC check
+// tmg_crc_check_chk.sv : handshake, beats and latency of the CRC check
 // ---------------------------------------------------------------------------
 
 `include "tmg_chk.svh"
@@ -20,11 +20,18 @@ module tmg_crc_check_chk #(
     input logic                 in_ones,
     input logic                 in_scramble,
     input logic                 out_valid,
-    input logic                 out_pass
+    input logic                 out_pass,
+    input logic                 busy_reg,
+    input logic [ LENGTH_W-1:0] remaining_reg,
+    input logic                 beat_last_reg,
+    input logic [          4:0] beat_count_reg
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
   default disable iff (!chk_armed);
+
+  localparam int BEAT_W = 16;
+  localparam int COUNT_W = 5;
 
   logic accept;
 
@@ -50,6 +57,12 @@ module tmg_crc_check_chk #(
   a_no_spurious_result :
   assert property (@(posedge clk) out_valid |-> $past(accept, LATENCY))
   else $error("result without a request");
+
+  a_beat_follows_length :
+  assert property (@(posedge clk)
+                   busy_reg |-> beat_last_reg == (remaining_reg <= BEAT_W) &&
+                   beat_count_reg == (beat_last_reg ? remaining_reg[COUNT_W-1:0] : COUNT_W'(BEAT_W)))
+  else $error("beat count or last flag out of step with the remaining length");
 
   a_pass_quiet :
   assert property (@(posedge clk) !out_valid |-> !out_pass)
