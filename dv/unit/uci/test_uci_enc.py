@@ -179,9 +179,12 @@ async def test_back_to_back(dut):
 
 @cocotb.test()
 async def test_shared_code_construction(dut):
-    """Decode table builds for other engines compete for code construction."""
+    """Decode table builds for other engines compete for code construction.
+    Decode builds go first, and the scheduler asks for at most one build for
+    each engine's next-job buffer before that engine starts its job, so the
+    decode requests come with gaps (a mean of 100 cycles after each grant)."""
     bench = await bench_for(dut, 15, data_stall=0.2, rsp_stall=0.2)
-    bench.decode_rate = 0.5
+    bench.decode_rate = 0.01
     factory = Factory(random.Random(15))
     jobs = [factory.random_job() for _ in range(16)] + [factory.job(*LARGEST)]
     await run_jobs(bench, jobs)
