@@ -16,8 +16,11 @@
 # without its job file or with an unreadable task list. A bounded task proves
 # nothing past its depth, so one among the defaults fails the target too
 # (BOUNDED).
+# The shipped-size completion-order proof and the three-slot scheduler proof
+# took 200 to 700 s, and ran past 900 s beside make ci with a layout and a
+# gate-level run sharing the 8 cores, so a task has 1,800 s.
 FORMAL_OUT     := build/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    ?= 3
 FORMAL_NAMES    = $(notdir $(patsubst %/,%,$(wildcard dv/formal/*/)))
 # The longest tasks start first, so that the last ones to end are short
