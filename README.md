@@ -104,10 +104,10 @@ The checks and targets are given in the following table.
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Test runs, register header test and model self-checks | all pass | 94 runs with 531 tests, 532 model self-checks and 35 header checks; all pass (last full run below) | `make test` |
-| Line and branch coverage, unit runs but the scheduler's (known issues) and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build: the last full run's step failed on runs since fixed or left out (below); the step fails below 90 % | `make coverage` |
-| Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build; 164 of 164 bins of C1 to C28 were hit over the 32 top-level runs before the second engine, and every bin of C40 to C42 over the two-engine runs | `make coverage` |
+| Line and branch coverage, unit runs but the scheduler's (known issues) and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,113 of 5,132) and 98.8 % of branches (7,582 of 7,674) in the last full run, whose step failed on runs since fixed or left out (below) | `make coverage` |
+| Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | 185 of 185 bins hit, 15 excluded with reasons (last full run) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (`make formal` alone, 651 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | rows m01 to m56 less the removed m08, m09, m13, m14, m15 and m26: every row killed when run on the change of its unit, m12, m41 and m53 proved equivalent, m11 and m22 waived; the whole set did not finish in the last full run | `make mutants-ci` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 50 rows: 45 killed, m12, m41 and m53 proved equivalent, m11 and m22 waived | `make mutants-ci` |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | fails by 2.3 ps at the layout estimate (`rst_n` to the SCL table set's `next_free`), +17.9 ps between registers; 1,647,659 cells (known issues) | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
@@ -246,9 +246,8 @@ and the gate-level run shared the 8-core machine. Two changes came after it:
 the stimulus of the UCI test of shared code construction (decode requests
 with the gaps of the scheduler) and the formal task limit (900 s to
 1,800 s), and so did leaving the scheduler's unit runs out of coverage. Its
-figures are given below; the step marked as not finished was still running
-when this README was written, and the CI run of this submission runs every
-step again.
+figures are given below, and the CI run of this submission runs every step
+again.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
@@ -259,8 +258,9 @@ step again.
 | `make bp-target-short` | pass | 41 |
 | `make far-short` | pass | 48 |
 | `make formal` | every task passed but `rob_order` `prove_shipped` and `bsched_jobs` `prove_slots3`, which ran past the 900 s limit; every task passed when run again alone (651 s) | 1,465 |
-| `make mutants-ci` | not finished: 44 rows killed when this README was written, and the only survivors the excused m11, m12, m22 and m41 | |
-| `make coverage` | failed: the two `uci` runs (their stimulus changed after) and the seven scheduler unit runs stopped on the coverage simulator; those seven are now left out of coverage (known issues) | |
+| `make mutants-ci`: 50 rows, 45 killed, m12, m41 and m53 proved equivalent, m11 and m22 waived with the reasons in the table | pass | 1,970 |
+| `make coverage`: 99.6 % of lines and 98.8 % of branches over the runs that passed, 73 lines and 4 branches excluded with reasons; cover points 185 of 185 bins hit, 15 excluded with reasons | failed: the two `uci` runs (their stimulus changed after) and the seven scheduler unit runs stopped on the coverage simulator and were not merged; those seven are now left out of coverage (known issues) | 1,674 |
+| `make ci` | failed on the steps above | 2,963 |
 
 ## Reference code
 
