@@ -120,6 +120,7 @@ localparam integer D_K_LSB          = 0;    localparam integer D_K_W         = 1
 localparam integer D_E_LSB          = 16;   localparam integer D_E_W         = 14;
 // word 2
 localparam integer D_BP_ITER_LSB    = 0;    localparam integer D_BP_ITER_W   = 6;
+localparam integer D_BP_LIST_LSB    = 6;    localparam integer D_BP_LIST_W   = 2;
 localparam integer D_BP_SCALE_LSB   = 8;    localparam integer D_BP_SCALE_W  = 5;
 localparam integer D_RNTI_CNT_LSB   = 16;   localparam integer D_RNTI_CNT_W  = 3;
 localparam integer D_OCC_CNT_LSB    = 24;   localparam integer D_OCC_CNT_W   = 6;
@@ -168,6 +169,7 @@ localparam integer R_BP_ITERS_LSB   = 4;
 localparam integer R_BP_CLASS_LSB   = 10;
 localparam integer R_RETRIED_BIT    = 13;
 localparam integer R_METRIC_LSB     = 14;
+localparam integer R_BP_EXTRA_LSB   = 24;   localparam integer R_BP_EXTRA_W  = 2;
 // word 3 and up
 localparam integer R_LEADER_LSB     = 96;   // record bit position
 localparam integer R_PAYLOAD_LSB    = 112;  // record bit position, 144 bits
@@ -254,6 +256,9 @@ localparam [11:0] REG_ECC_FIRST     = 12'h0A8;
 localparam [11:0] REG_ECC_INJECT    = 12'h0AC;
 localparam [11:0] REG_INTERNAL_ERR  = 12'h0B0;
 localparam [11:0] REG_WDOG_EXP      = 12'h0B4;
+localparam [11:0] REG_BP_AMP        = 12'h0C0;
+localparam [11:0] REG_BP_SEED       = 12'h0C4;
+localparam [11:0] REG_BP_GATE       = 12'h0C8;
 
 localparam [31:0] ID_VALUE          = 32'h544D_4701;
 
@@ -313,7 +318,8 @@ localparam integer J_IN_ADDR_LSB    = 142;                      // 40
 localparam integer J_LINK_ADDR_LSB  = 182;                      // 40
 localparam integer J_OUT_ADDR_LSB   = 222;                      // 40
 localparam integer J_INDEX_LSB      = 262;                      // 10, ring index
-localparam integer JOB_W            = 272;
+localparam integer J_BP_LIST_LSB    = 272;                      // 2
+localparam integer JOB_W            = 274;
 
 // ===========================================================================
 // Internal result bus (scheduler and encoder to command processor)
@@ -332,7 +338,8 @@ localparam integer Q_RETRIED_LSB    = 44;                       // 1
 localparam integer Q_METRIC_LSB     = 45;                       // 10
 localparam integer Q_LEADER_LSB     = 55;                       // 10
 localparam integer Q_PAYLOAD_LSB    = 65;                       // 144
-localparam integer RESULT_W         = 209;
+localparam integer Q_BP_EXTRA_LSB   = 209;                      // 2
+localparam integer RESULT_W         = 211;
 
 // ===========================================================================
 // Code tables (code construction to engines)
@@ -391,6 +398,25 @@ localparam integer BP_MSG_MAX       = 63;
 localparam integer BP_FLIPS_W       = 10;
 localparam integer BP_THRESH_W      = 6;
 localparam integer WDOG_W           = 20;
+
+// List mode: extra attempts on perturbed LLRs
+localparam integer BP_LIST_W        = 2;      // extra attempts, 0 to 3
+localparam integer BP_LIST_MAX      = 3;
+localparam integer BP_LIST_L_MIN    = 2;      // LIST field (log2 L) at least 2
+localparam integer BP_AMP_W         = 5;      // BP_AMP[4:0]
+localparam integer BP_SEED_W        = 16;     // BP_SEED[15:0]
+localparam integer BP_GATE_FLIPS_LSB = 0;     // BP_GATE[9:0]
+localparam integer BP_GATE_CONV_BIT = 16;
+localparam integer BP_GATE_OSC_BIT  = 17;
+localparam [BP_AMP_W-1:0]   BP_AMP_RESET        = 5'd8;
+localparam [BP_SEED_W-1:0]  BP_SEED_RESET       = 16'hACE1;
+localparam [BP_FLIPS_W-1:0] BP_GATE_FLIPS_RESET = 10'd2;
+localparam                  BP_GATE_CONV_RESET  = 1'b1;
+localparam                  BP_GATE_OSC_RESET   = 1'b1;
+// Perturbation hash rounds: rotation and constant of each
+localparam integer BP_HASH_ROT1     = 5;    localparam [15:0] BP_HASH_C1 = 16'h9E37;
+localparam integer BP_HASH_ROT2     = 9;    localparam [15:0] BP_HASH_C2 = 16'h79B9;
+localparam integer BP_HASH_ROT3     = 3;    localparam [15:0] BP_HASH_C3 = 16'h7F4A;
 
 // ===========================================================================
 // Error unit

@@ -26,7 +26,7 @@ module cmd_order #(
     input logic [  1:0]                            rec_wr_rsp_err,
     input logic                                    job_ready,
     input logic                                    res_valid,
-    input logic [208:0]                            res_data
+    input logic [210:0]                            res_data
 );
 
   localparam int INDEX_W = $clog2(RING_SIZE);
@@ -46,7 +46,7 @@ module cmd_order #(
   logic [ 15:0] rec_wr_dat_strb;
   logic         rec_wr_dat_last;
   logic         job_valid;
-  logic [271:0] job_data;
+  logic [273:0] job_data;
   logic         res_ready;
 
   tmg_cmd #(

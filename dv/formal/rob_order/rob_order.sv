@@ -22,7 +22,7 @@ module rob_order #(
     input logic [  1:0] rec_wr_rsp_err,
     input logic         job_ready,
     input logic         res_valid,
-    input logic [208:0] res_data
+    input logic [210:0] res_data
 );
 
   `include "tmg_defs.vh"
@@ -79,7 +79,7 @@ module rob_order #(
   logic [ 15:0] rec_wr_dat_strb;
   logic         rec_wr_dat_last;
   logic         job_valid;
-  logic [271:0] job_data;
+  logic [273:0] job_data;
   logic         res_ready;
   logic         hp_aborting;
   logic         np_aborting;
