@@ -72,24 +72,36 @@ module tmg_scl_tables (
   // ===========================================================================
   // Set control
   // ===========================================================================
+  // next_free is registered from the next state of the written flag, so it
+  // changes in the same cycle as the flag and no input reaches the port. It
+  // is held low in reset and in the first cycle after it.
+  reg  next_free_reg;
+  reg  next_written_next;
+
+  always @(*) begin
+    next_written_next = next_written_reg;
+    if (swap || discard) begin
+      next_written_next = 1'b0;
+    end else if (tbl_valid) begin
+      next_written_next = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg       <= 1'b0;
       next_written_reg <= 1'b0;
+      next_free_reg    <= 1'b0;
     end else begin
+      next_written_reg <= next_written_next;
+      next_free_reg    <= !next_written_next;
       if (swap) begin
-        active_reg       <= !active_reg;
-        next_written_reg <= 1'b0;
-      end else if (discard) begin
-        next_written_reg <= 1'b0;
-      end else if (tbl_valid) begin
-        next_written_reg <= 1'b1;
+        active_reg <= !active_reg;
       end
     end
   end
 
-  // No table write or job is taken while the engine is in reset
-  assign next_free = rst_n && !next_written_reg;
+  assign next_free = next_free_reg;
   assign write_set = !active_reg;
   assign write_frozen = rst_n && tbl_valid && (tbl_sel == SEL_FROZEN)
                      && (tbl_addr < ROW_GROUP_LIMIT);
