@@ -55,10 +55,10 @@ class ScalarScl:
         first = Path()
         first.alpha[0] = [int(v) for v in llr6]
         first.acc = tables.constant
-        first.alive = (1 << len(self.rntis)) - 1
+        first.alive = (1 << len(self.rntis)) - 1 if self.dci else 1
         self.paths = [first] + [None] * (list_size - 1)
-        self.capacity = list_size
-        self.leaf_capacity = []
+        self.leaf_alive = []
+        self.leaf_dead = []
         self.offset = 0
         self.total = 0
         self.trace = []
@@ -66,7 +66,11 @@ class ScalarScl:
 
     # helpers -------------------------------------------------------------------
     def live(self):
+        """Occupied slots, dead paths included."""
         return [s for s in range(self.L) if self.paths[s] is not None]
+
+    def alive(self):
+        return [s for s in self.live() if self.paths[s].alive]
 
     def kind(self, start, size):
         node = self.frozen[start:start + size]
@@ -96,7 +100,7 @@ class ScalarScl:
                 value = min(METRIC_MAX, path.metric - self.offset + costs[s][choice])
                 candidates.append((value, 2 * s + choice))
         candidates.sort()
-        chosen = candidates[:min(self.L, self.capacity)]
+        chosen = candidates[:self.L]
         new_paths = [None] * self.L
         record = []
         for j, (value, index) in enumerate(chosen):
@@ -111,7 +115,9 @@ class ScalarScl:
         self.total += chosen[0][0]
         self.trace.append(("sort", leaf, step, tuple(
             (j, parent, index, value - self.offset, new_paths[j].alive)
-            for j, parent, index, value in record), (), self.capacity))
+            for j, parent, index, value in record), ()))
+        if not self.alive():
+            self.stopped = True
 
     # leaves --------------------------------------------------------------------
     def leaf(self, depth, start, size, kind):
@@ -144,6 +150,8 @@ class ScalarScl:
 
         if kind == "rate1":
             for step in range(1, min(self.L - 1, size) + 1):
+                if self.stopped:
+                    return
                 costs = {}
                 for s in self.live():
                     path = self.paths[s]
@@ -166,6 +174,8 @@ class ScalarScl:
                 costs[s] = 0
         self.update(costs)
         for step in range(2, min(self.L, size) + 1):
+            if self.stopped:
+                return
             costs = {}
             for s in self.live():
                 path = self.paths[s]
@@ -203,7 +213,6 @@ class ScalarScl:
                 if not tables.is_crc[j] and bit:
                     path.acc ^= int(tables.column[j])
             before = path.alive
-            dead = False
             for j, bit in entries:
                 if not tables.is_crc[j]:
                     continue
@@ -214,23 +223,17 @@ class ScalarScl:
                         if bit != expected ^ ((rnti >> (23 - t)) & 1):
                             path.alive &= ~(1 << r)
                 elif bit != expected:
-                    dead = True
-            if self.dci and path.alive == 0:
-                dead = True
-            if dead:
+                    path.alive = 0
+            if before and not path.alive:
                 killed.append(s)
             elif path.alive != before:
                 changed = True
-        for s in killed:
-            self.paths[s] = None
-        self.capacity -= len(killed)
         leaf = (start, size, kind)
         if killed or changed:
             state = tuple((s, s, -1, self.paths[s].metric - self.offset, self.paths[s].alive)
                           for s in self.live())
-            self.trace.append(("kill" if killed else "mask", leaf, 0, state, tuple(killed),
-                               self.capacity))
-        if not self.live():
+            self.trace.append(("kill" if killed else "mask", leaf, 0, state, tuple(killed)))
+        if not self.alive():
             self.stopped = True
 
     # tree ----------------------------------------------------------------------
@@ -240,8 +243,11 @@ class ScalarScl:
         kind = self.kind(start, size)
         if kind is not None:
             self.leaf(depth, start, size, kind)
+            if self.stopped:
+                return
             self.crc(start, size, kind)
-            self.leaf_capacity.append(self.capacity)
+            self.leaf_alive.append(len(self.alive()))
+            self.leaf_dead.append(len(self.live()) - len(self.alive()))
             return
         half = size // 2
         for s in self.live():
@@ -274,7 +280,7 @@ class ScalarScl:
         self.node(0, 0, self.tables.N)
         if self.stopped:
             return None
-        best = min(self.live(), key=lambda s: (self.paths[s].metric, s))
+        best = min(self.alive(), key=lambda s: (self.paths[s].metric, s))
         path = self.paths[best]
         # reported metric: every normalization added back, saturated
         reported = min(METRIC_MAX, path.metric - self.offset + self.total)

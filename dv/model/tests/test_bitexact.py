@@ -7,7 +7,7 @@ import numpy as np
 import pytest
 
 from scl_scalar import ScalarScl
-from tmg_model import chains, codecon, construct, crc, ratematch, ratercv, scl_fixed
+from tmg_model import chains, channel, codecon, construct, crc, ratematch, ratercv, scl_fixed
 
 SEED = 9100
 
@@ -210,7 +210,9 @@ def test_wrong_rnti_ends_early():
     slot, _ = ratercv.recover(quantize(20.0 * (1.0 - 2.0 * bits)), tables.K, tables.N)
     result = scl_fixed.decode_scl(slot, tables, 8, [0x5555])
     assert not result.found and result.early_stop
-    assert result.trace[-1].kind == "kill" and not result.trace[-1].paths
+    last = result.trace[-1]
+    assert last.kind == "kill" and last.paths and all(path.dead for path in last.paths)
+    assert set(last.killed) == {path.slot for path in last.paths}
     assert result.metric == 0 and not result.payload.any()
 
 
@@ -243,7 +245,7 @@ def random_job(rng):
 def scalar_trace(events):
     return [(e.kind, (e.leaf.start, e.leaf.size, e.leaf.kind), e.step,
              tuple((p.slot, p.parent, p.candidate, p.metric, p.alive) for p in e.paths),
-             e.killed, e.capacity) for e in events]
+             e.killed) for e in events]
 
 
 @pytest.mark.parametrize("case", range(12))
@@ -255,7 +257,8 @@ def test_against_scalar_reading(case):
         scalar = ScalarScl(slot, tables, list_size, rntis)
         outcome = scalar.run()
         assert scalar_trace(result.trace) == scalar.trace
-        assert result.capacity == scalar.leaf_capacity
+        assert result.alive_paths == scalar.leaf_alive
+        assert result.dead_paths == scalar.leaf_dead
         if outcome is None:
             assert result.early_stop
         else:
@@ -284,7 +287,7 @@ def test_batch_equals_single():
 
 
 # ---------------------------------------------------------------------------
-# List capacity
+# Dead marks
 # ---------------------------------------------------------------------------
 def noise_jobs(job_type, count, seed):
     rng = np.random.default_rng(seed)
@@ -297,43 +300,138 @@ def noise_jobs(job_type, count, seed):
     return tables, slot
 
 
+def sent_jobs(count, es_n0_db, seed, E=108):
+    rng = np.random.default_rng(seed)
+    tables = dci_tables(40, E)
+    payload = rng.integers(0, 2, (count, 40)).astype(np.uint8)
+    bits = chains.dci_encode(payload, 0x8D37, E)
+    slot, _ = ratercv.recover(channel.llr_bytes(bits, es_n0_db, rng).astype(np.int64),
+                              tables.K, tables.N)
+    return tables, slot, payload
+
+
+RNTIS = [0x4601, 0x1C2B, 0x8D37, 0xFFFF]
+
+
+def list_course(result, list_size):
+    """Checks the dead-mark rules on one trace; returns counts of what it saw."""
+    seen = {"dead_held": 0, "dead_ahead": 0, "pushed_out": 0}
+    occupied = 1
+    masks = {0: None}
+    for event in result.trace:
+        slots = [path.slot for path in event.paths]
+        assert slots == sorted(slots)
+        if event.kind == "sort":
+            # the list fills and never shrinks, whatever the kills
+            occupied = min(list_size, 2 * occupied)
+            assert slots == list(range(occupied))
+            metrics = [path.metric for path in event.paths]
+            assert metrics == sorted(metrics) and metrics[0] == 0
+            for path in event.paths:
+                assert path.candidate // 2 == path.parent
+                if masks.get(path.parent) is not None:
+                    assert path.alive == masks[path.parent]
+            alive_before = sum(1 for mask in masks.values() if mask)
+            if event.alive_paths < alive_before and event.alive_paths < occupied:
+                seen["pushed_out"] += 1
+            dead = [path for path in event.paths if path.dead]
+            seen["dead_held"] += bool(dead)
+            seen["dead_ahead"] += any(
+                low.dead and not high.dead and low.metric < high.metric
+                for low in event.paths for high in event.paths if low.slot < high.slot)
+        else:
+            assert slots == list(range(occupied))
+            for path in event.paths:
+                before = masks.get(path.slot)
+                if before is not None:
+                    assert path.alive & ~before == 0
+                assert (path.slot in event.killed) == (bool(before) and path.dead)
+            assert event.kind == ("kill" if event.killed else "mask")
+        masks = {path.slot: path.alive for path in event.paths}
+    return seen
+
+
 @pytest.mark.parametrize("job_type", [codecon.JOB_DCI, codecon.JOB_PBCH])
-def test_capacity_falls_with_every_kill(job_type):
+def test_dead_paths_keep_their_slots(job_type):
     tables, slot = noise_jobs(job_type, 40, SEED + 6)
-    rntis = [0x4601, 0x1C2B, 0x8D37, 0xFFFF]
-    held_back = 0
+    seen = {"dead_held": 0, "dead_ahead": 0, "pushed_out": 0}
+    ended = 0
     for row in range(slot.shape[0]):
-        result = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
-        capacity = 8
-        live = 1
-        leaf_index = 0
-        leaves = scl_fixed.plan_leaves(tables.frozen)
-        for event in result.trace:
-            if event.kind == "kill":
-                capacity -= len(event.killed)
-            if event.kind == "sort":
-                assert len(event.paths) == min(capacity, 2 * live)
-                held_back += len(event.paths) < min(8, 2 * live)
-            assert event.capacity == capacity
-            live = len(event.paths)
-            leaf_index = leaves.index(event.leaf)
-        assert result.capacity[leaf_index] == capacity
-        assert result.capacity == sorted(result.capacity, reverse=True)
-        assert len(result.capacity) == len(leaves) or result.early_stop
+        result = scl_fixed.decode_scl(slot[row], tables, 8, RNTIS)
+        for name, count in list_course(result, 8).items():
+            seen[name] += count
+        last = result.trace[-1]
         if result.early_stop:
-            assert result.capacity[-1] >= 0 and not result.found
-    # sorts after a kill keep fewer paths than the list holds, which the
-    # rule that refills killed slots never does
-    assert held_back > 0
+            # the job ends at the first event that leaves no path alive
+            ended += 1
+            assert last.alive_paths == 0 and not result.found
+            assert all(event.alive_paths > 0 for event in result.trace[:-1])
+            assert result.metric == 0 and not result.payload.any()
+        else:
+            assert len(result.alive_paths) == len(scl_fixed.plan_leaves(tables.frozen))
+            assert last.alive_paths > 0 and result.alive_paths[-1] > 0
+            assert not last.paths[result.slot].dead
+    assert ended > 0
+    # dead paths stay in the sorts, sit ahead of alive ones by metric, and
+    # push alive ones out of the list
+    assert seen["dead_held"] > 0 and seen["dead_ahead"] > 0 and seen["pushed_out"] > 0
 
 
-def test_capacity_batch_equals_single():
+def test_pbch_mark_is_one_bit():
+    tables, slot = noise_jobs(codecon.JOB_PBCH, 8, SEED + 8)
+    for row in range(slot.shape[0]):
+        result = scl_fixed.decode_scl(slot[row], tables, 8, [])
+        assert all(path.alive in (0, 1) for event in result.trace for path in event.paths)
+        assert result.trace[0].paths[0].alive == 1 or result.trace[0].kind != "sort"
+
+
+def test_final_choice_takes_smallest_alive_path():
+    tables, slot, payload = sent_jobs(60, 0.0, SEED + 9)
+    dead_better = 0
+    found = 0
+    for row in range(slot.shape[0]):
+        result = scl_fixed.decode_scl(slot[row], tables, 8, RNTIS)
+        list_course(result, 8)
+        if result.early_stop:
+            continue
+        final = {path.slot: path for path in result.trace[-1].paths}
+        alive = [path for path in final.values() if not path.dead]
+        best = min(alive, key=lambda path: (path.metric, path.slot))
+        assert result.slot == best.slot
+        dead_better += any(path.dead and path.metric < best.metric for path in final.values())
+        if result.found:
+            found += 1
+            assert result.rnti_index == 2 and np.array_equal(result.payload, payload[row])
+    assert found > 0 and dead_better > 0
+
+
+def test_alive_path_pushed_out_ends_not_found():
+    # Sent DCIs at a low SNR: at least one job loses its last alive path in a
+    # sort to dead paths of smaller metric and ends there.
+    tables, slot, _ = sent_jobs(200, -1.0, SEED + 10)
+    pushed = 0
+    for row in range(slot.shape[0]):
+        result = scl_fixed.decode_scl(slot[row], tables, 8, RNTIS)
+        last = result.trace[-1]
+        if result.early_stop and last.kind == "sort":
+            pushed += 1
+            assert last.alive_paths == 0 and not result.found
+            assert len(last.paths) == 8
+            assert result.alive_paths == [] or result.alive_paths[-1] > 0
+    assert pushed > 0
+
+
+def test_dead_mark_batch_equals_single():
     tables, slot = noise_jobs(codecon.JOB_DCI, 24, SEED + 7)
     rntis = [0x4601, 0x1C2B]
     batch = scl_fixed.decode_scl_batch(slot, tables, 8, rntis)
     for row in range(slot.shape[0]):
         single = scl_fixed.decode_scl(slot[row], tables, 8, rntis)
         assert single.early_stop == batch.early_stop[row]
+        assert single.found == batch.found[row]
         if not single.early_stop:
-            assert single.capacity[-1] == batch.capacity[row]
-    assert (batch.capacity < 8).any() and batch.early_stop.any()
+            assert single.alive_paths[-1] == batch.alive_paths[row]
+            assert single.dead_paths[-1] == batch.dead_paths[row]
+        else:
+            assert batch.alive_paths[row] == 0
+    assert batch.early_stop.any() and (batch.dead_paths > 0).any()

@@ -21,7 +21,9 @@ def test_corner_cases_cover_the_required_outcomes():
     killed = decode["kill_at_first_crc"]["expected"]
     assert killed["early_stop"] and not killed["found"]
     assert [event["kind"] for event in killed["trace"]].count("kill") == 1
-    assert killed["trace"][-1]["paths"] == []
+    last = killed["trace"][-1]
+    assert last["paths"] and all(path[4] == 0 for path in last["paths"])
+    assert last["killed"] == [path[0] for path in last["paths"]]
     saturated = decode["repetition_saturated"]["expected"]
     assert set(abs(v) for v in saturated["slot"]) == {31}
     assert decode["all_zero"]["expected"]["empty"]

@@ -145,7 +145,7 @@ def scalar_scl_counts(slot, tables):
     pairs = [1] * R
     charge = R
     for event in result.trace:
-        now = [sum(1 for path in event.paths if path.alive >> r & 1) for r in range(R)]
+        now = [len(event.paths)] * R
         if event.kind == "sort":
             entered = sum(max(0, new - old) for new, old in zip(now, pairs))
             charge += entered << (far.CRC_BITS - remaining[event.leaf.start])
@@ -153,7 +153,7 @@ def scalar_scl_counts(slot, tables):
     last = int(tables.info_positions[-1])
     sorts = [event for event in result.trace if event.kind == "sort"
              and event.leaf.start <= last < event.leaf.start + event.leaf.size]
-    paths = sorts[-1].paths if sorts else ()
+    paths = [path for path in sorts[-1].paths if not path.dead] if sorts else []
     return charge, len(paths), sum(popcount(path.alive) for path in paths)
 
 
@@ -190,8 +190,9 @@ def test_full_list_is_charged_l_r_2_24(E):
 
 
 def test_refilled_slots_exceed_the_target():
-    # A decoder that refills killed slots (the rule before the list capacity)
-    # spends parity bits on choosing paths; its charge must exceed L R 2^-24.
+    # A decoder that drops dead paths and refills their slots from the alive
+    # ones (the rule before the dead marks) spends parity bits on choosing
+    # paths; its charge must exceed L R 2^-24.
     tables = far.dci_tables(216)
     slot, _ = far.noise_candidates(far.AWGN, tables, 300, np.random.default_rng(SEED + 1))
     decoder = far._CountingDecoder(slot, tables, far.LIST_SIZE, list(far.RNTIS))
@@ -199,7 +200,7 @@ def test_refilled_slots_exceed_the_target():
 
     def refill(leaf, u):
         original(leaf, u)
-        decoder.capacity[:] = far.LIST_SIZE
+        decoder.valid &= decoder.alive != 0
     decoder._crc = refill
     decoder.run()
     assert decoder.charge.sum() > far.SCL_TARGET * slot.shape[0]
@@ -213,7 +214,7 @@ def test_counting_decoder_leaves_results_unchanged():
     model = scl_fixed.decode_scl_batch(slot, tables, far.LIST_SIZE, list(far.RNTIS))
     counts = far.scl_counts(slot, tables, far.RNTIS)
     for name in ("found", "payload", "rnti_index", "metric", "early_stop", "internal_error",
-                 "capacity"):
+                 "alive_paths", "dead_paths"):
         assert np.array_equal(getattr(counts.result, name), getattr(model, name)), name
     assert np.array_equal(counts.survivors, model.found)
     assert (counts.tests <= counts.words * R).all()

@@ -42,7 +42,7 @@ def trace_entry(event):
             "leaf": [event.leaf.start, event.leaf.size, event.leaf.kind],
             "step": event.step,
             "paths": [[p.slot, p.parent, p.candidate, p.metric, p.alive] for p in event.paths],
-            "killed": list(event.killed), "capacity": event.capacity}
+            "killed": list(event.killed)}
 
 
 def _dci_job(name, note, A, E, list_size, rntis, log2n=None):

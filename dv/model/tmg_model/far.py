@@ -133,13 +133,13 @@ def leaf_bits(tables):
 class _CountingDecoder(scl_fixed._Decoder):
     """Batch SCL that charges every (path, RNTI) pair when it enters the list.
 
-    For each RNTI r, the live paths whose alive mask holds r are counted
-    before and after every sort. A rise is the number of pairs that the sort
-    brought in; each of them still has to pass the CRC bits of the current
-    and later leaves, and is charged 2^-b for those b bits. The job's first
-    path brings in one pair per RNTI, charged for all 24 bits. Kills and
-    sorts that drop pairs are not charged. The charges are kept as integers
-    in units of 2^-24.
+    For each RNTI r, the paths of the list are counted before and after
+    every sort, dead ones included, because the sort takes them by metric
+    alone. A rise is the number of pairs that the sort brought in; each of
+    them still has to pass the CRC bits of the current and later leaves, and
+    is charged 2^-b for those b bits. The job's first path brings in one pair
+    per RNTI, charged for all 24 bits. Kills and sorts that drop pairs are
+    not charged. The charges are kept as integers in units of 2^-24.
     """
 
     def __init__(self, llr6, tables, list_size, rntis):
@@ -159,8 +159,7 @@ class _CountingDecoder(scl_fixed._Decoder):
         self.final_bits = 0
 
     def _pairs(self):
-        bits = (self.alive[..., None] >> np.arange(len(self.rntis))) & 1
-        return (bits.astype(bool) & self.valid[..., None]).sum(axis=1)
+        return np.repeat(self.valid.sum(axis=1)[:, None], len(self.rntis), axis=1)
 
     def _leaf(self, depth, leaf):
         self.leaf = leaf
@@ -168,8 +167,9 @@ class _CountingDecoder(scl_fixed._Decoder):
 
     def _select(self, values, depth, leaf_state, leaf, step):
         before = self._pairs()
+        running = self._living().any(axis=1)
         choice = super()._select(values, depth, leaf_state, leaf, step)
-        entered = np.maximum(self._pairs() - before, 0).sum(axis=1)
+        entered = np.where(running, np.maximum(self._pairs() - before, 0).sum(axis=1), 0)
         bits = self.remaining[self.leaf.start]
         self.charge += entered << (CRC_BITS - bits)
         if bits < self.total_bits:
@@ -205,10 +205,11 @@ def scl_counts(slot, tables, rntis, list_size=LIST_SIZE):
     words = np.zeros(jobs, dtype=np.int64)
     tests = np.zeros(jobs, dtype=np.int64)
 
-    # equal words share one test, so their masks are merged
-    for job in np.flatnonzero(decoder.final_valid.any(axis=1)):
+    # equal words share one test, so their masks are merged; dead paths hold none
+    tested = decoder.final_valid & (decoder.final_alive != 0)
+    for job in np.flatnonzero(tested.any(axis=1)):
         masks = {}
-        for path in np.flatnonzero(decoder.final_valid[job]):
+        for path in np.flatnonzero(tested[job]):
             key = np.packbits(decoder.final_words[job, path]).tobytes()
             masks[key] = masks.get(key, 0) | int(decoder.final_alive[job, path])
         words[job] = len(masks)

@@ -86,20 +86,27 @@ def split_steps(leaf, list_size):
 @dataclass(frozen=True)
 class PathState:
     slot: int
-    parent: int       # slot the path came from (itself after a kill)
-    candidate: int    # sorter candidate index 2p or 2p + 1, -1 after a kill
+    parent: int       # slot the path came from (itself after a check)
+    candidate: int    # sorter candidate index 2p or 2p + 1, -1 after a check
     metric: int       # normalized metric M_p - OFS
-    alive: int        # RNTI-alive mask
+    alive: int        # alive mask, empty for a dead path
+
+    @property
+    def dead(self):
+        return self.alive == 0
 
 
 @dataclass(frozen=True)
 class TraceEvent:
     kind: str         # "sort", "kill" or "mask" (alive bits cleared, none killed)
     leaf: Leaf
-    step: int         # split step t within the leaf (0 for a kill)
-    paths: tuple      # live paths in slot order
-    killed: tuple = ()
-    capacity: int = 0  # list capacity after the event
+    step: int         # split step t within the leaf (0 for a check)
+    paths: tuple      # every path of the list in slot order, dead ones included
+    killed: tuple = ()  # slots whose path died at this check
+
+    @property
+    def alive_paths(self):
+        return sum(1 for path in self.paths if not path.dead)
 
 
 @dataclass
@@ -112,7 +119,8 @@ class SclResult:
     early_stop: bool
     slot: int
     trace: list = field(default_factory=list)
-    capacity: list = field(default_factory=list)
+    alive_paths: list = field(default_factory=list)
+    dead_paths: list = field(default_factory=list)
 
 
 @dataclass
@@ -123,7 +131,8 @@ class SclBatchResult:
     metric: np.ndarray
     internal_error: np.ndarray
     early_stop: np.ndarray
-    capacity: np.ndarray
+    alive_paths: np.ndarray
+    dead_paths: np.ndarray
 
 
 # ---------------------------------------------------------------------------
@@ -187,13 +196,23 @@ class _Decoder:
         self.offset = np.zeros(B, dtype=np.int64)
         self.valid = np.zeros((B, L), dtype=bool)
         self.valid[:, 0] = True
-        self.capacity = np.full(B, L, dtype=np.int64)
-        self.leaf_capacity = []
+        self.leaf_alive = []
+        self.leaf_dead = []
+        self.ended = False
         self.info_bits = np.zeros((B, L, tables.K), dtype=np.uint8)
         self.acc = np.full((B, L), tables.constant, dtype=np.int64)
-        full_mask = (1 << len(self.rntis)) - 1 if self.scrambled else 0
+        # a PBCH path carries one alive bit
+        full_mask = (1 << len(self.rntis)) - 1 if self.scrambled else 1
         self.alive = np.full((B, L), full_mask, dtype=np.int64)
         self.rows = np.arange(B)[:, None]
+
+    def _living(self):
+        return self.valid & (self.alive != 0)
+
+    def _check_end(self):
+        """The single job ends once no path of the list is alive."""
+        if self.keep_trace and not self._living()[0].any():
+            self.ended = True
 
     # survivors ---------------------------------------------------------------
     def _gather(self, parents, depth, leaf_state):
@@ -232,13 +251,13 @@ class _Decoder:
         parents = order // 2
         choice = (order % 2).astype(np.uint8)
         self._gather(parents, depth, leaf_state)
-        rank = np.arange(self.L)[None, :]
-        self.valid = (chosen < INVALID) & (rank < self.capacity[:, None])
+        self.valid = chosen < INVALID
         best = chosen[:, :1]
         self.offset = self.offset + best[:, 0]
         self.metric = np.where(self.valid, chosen - best, 0)
         if self.keep_trace:
             self._record("sort", leaf, step, parents[0], order[0])
+            self._check_end()
         return choice
 
     def _record(self, kind, leaf, step, parents=None, order=None, killed=()):
@@ -253,8 +272,7 @@ class _Decoder:
                 metric=int(self.metric[0, slot]),
                 alive=int(self.alive[0, slot])))
         self.trace.append(TraceEvent(kind=kind, leaf=leaf, step=step,
-                                     paths=tuple(paths), killed=tuple(killed),
-                                     capacity=int(self.capacity[0])))
+                                     paths=tuple(paths), killed=tuple(killed)))
 
     def _update(self, cost):
         self.metric = np.where(self.valid, np.minimum(self.metric + cost, METRIC_MAX), 0)
@@ -288,6 +306,8 @@ class _Decoder:
 
         if leaf.kind == RATE1:
             for step in range(1, min(self.L - 1, size) + 1):
+                if self.ended:
+                    break
                 position = state["order"][..., step - 1]
                 cost = np.take_along_axis(state["magnitude"], position[..., None], -1)[..., 0]
                 choice = self._sort(cost, depth, state, leaf, step)
@@ -300,6 +320,8 @@ class _Decoder:
             self._flip(state["bits"], first, odd)
             self._update(np.where(odd == 1, first_cost, 0))
             for step in range(2, min(self.L, size) + 1):
+                if self.ended:
+                    break
                 first = state["order"][..., 0]
                 position = state["order"][..., step - 1]
                 cost_t = np.take_along_axis(state["magnitude"], position[..., None], -1)[..., 0]
@@ -328,7 +350,7 @@ class _Decoder:
         offsets = np.flatnonzero(entries >= 0)
         if offsets.size == 0:
             return
-        before_valid = self.valid.copy()
+        before_living = self._living()
         before_alive = self.alive.copy()
 
         for offset in offsets:
@@ -350,32 +372,32 @@ class _Decoder:
                     wrong = decided != (expected ^ ((mask >> t) & 1))
                     self.alive = np.where(wrong, self.alive & ~(1 << r), self.alive)
             else:
-                self.valid &= decided == expected
-        if self.scrambled:
-            self.valid &= self.alive != 0
+                self.alive = np.where(decided != expected, 0, self.alive)
 
-        # a killed path takes its slot with it
-        self.capacity -= (before_valid & ~self.valid).sum(axis=1)
-
+        # a dead path keeps its slot and its metric
         if self.keep_trace:
-            killed = tuple(int(s) for s in np.flatnonzero(before_valid[0] & ~self.valid[0]))
+            killed = tuple(int(s) for s in np.flatnonzero(before_living[0] & ~self._living()[0]))
             if killed:
                 self._record("kill", leaf, 0, killed=killed)
             elif np.any((before_alive[0] != self.alive[0]) & self.valid[0]):
                 self._record("mask", leaf, 0)
-        self.metric = np.where(self.valid, self.metric, 0)
+            self._check_end()
 
     # tree --------------------------------------------------------------------
     def _node(self, depth, start, size):
-        if self.keep_trace and not self.valid[0].any():
+        if self.ended:
             return np.zeros((self.B, self.L, size), dtype=np.uint8)
         kind = classify(self.tables.frozen, start, size)
         if kind is not None:
             leaf = Leaf(start, size, kind)
             bits, u = self._leaf(depth, leaf)
+            if self.ended:
+                return bits
             self._crc(leaf, u)
             if self.keep_trace:
-                self.leaf_capacity.append(int(self.capacity[0]))
+                living = self._living()[0]
+                self.leaf_alive.append(int(living.sum()))
+                self.leaf_dead.append(int((self.valid[0] & ~living).sum()))
             return bits
 
         half = size // 2
@@ -399,8 +421,9 @@ class _Decoder:
         tables = self.tables
         B, L = self.B, self.L
 
-        early = ~self.valid.any(axis=1)
-        key = np.where(self.valid, self.metric, INVALID)
+        living = self._living()
+        early = ~living.any(axis=1)
+        key = np.where(living, self.metric, INVALID)
         slot = np.argmin(key, axis=1)
         rows = np.arange(B)
         bits = self.info_bits[rows, slot]
@@ -434,7 +457,8 @@ class _Decoder:
                               rnti_index=np.where(found, rnti_index, 0),
                               metric=np.where(found, metric, 0),
                               internal_error=internal, early_stop=early,
-                              capacity=self.capacity.copy()), slot
+                              alive_paths=living.sum(axis=1),
+                              dead_paths=(self.valid & ~living).sum(axis=1)), slot
 
 
 # ---------------------------------------------------------------------------
@@ -448,7 +472,8 @@ def decode_scl(llr6, tables, list_size, rntis=(), trace=True):
                      rnti_index=int(batch.rnti_index[0]), metric=int(batch.metric[0]),
                      internal_error=bool(batch.internal_error[0]),
                      early_stop=bool(batch.early_stop[0]), slot=int(slot[0]),
-                     trace=decoder.trace, capacity=decoder.leaf_capacity)
+                     trace=decoder.trace, alive_paths=decoder.leaf_alive,
+                     dead_paths=decoder.leaf_dead)
 
 
 def decode_scl_batch(llr6, tables, list_size, rntis=()):
