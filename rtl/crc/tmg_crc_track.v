@@ -30,6 +30,7 @@ module tmg_crc_track #(
 );
 
   localparam [4:0] SCRAMBLED_FROM = 5'd8;
+  localparam [RNTIS-1:0] FIRST_RNTI = {{(RNTIS - 1) {1'b0}}, 1'b1};
 
   // Entry fields: {IS_CRC, parity index, column, RNTI bits of that parity bit}
   localparam integer E_CRC = ENTRY_W - 1;
@@ -104,7 +105,7 @@ module tmg_crc_track #(
       always @(posedge clk) begin
         if (start) begin
           accumulator_reg[path] <= start_constant;
-          alive_reg[path] <= start_scrambled ? ((4'd1 << start_rnti_count) - 4'd1) : {RNTIS{1'b0}};
+          alive_reg[path] <= start_scrambled ? ((4'd1 << start_rnti_count) - 4'd1) : FIRST_RNTI;
         end else if (fin_valid) begin
           accumulator_reg[path]           <= folded;
           alive_reg[path]                 <= alive_reg[origin];
@@ -119,8 +120,10 @@ module tmg_crc_track #(
   // ===========================================================================
   // Check: parity bits of the leaf against the folded accumulator
   // ===========================================================================
-  // An unscrambled parity bit kills the path; a scrambled one clears the
-  // alive bit of every RNTI that it contradicts.
+  // The alive mask is the path's mark. An unscrambled parity bit that fails
+  // clears all of it, and a scrambled one clears the RNTIs it contradicts. A
+  // job without RNTIs carries one mask bit. A path with an empty mask is dead
+  // and stays dead, because its children copy the mask.
   generate
     for (path = 0; path < PATHS; path = path + 1) begin : g_check
       reg     [RNTIS-1:0] contradicted;
@@ -156,9 +159,8 @@ module tmg_crc_track #(
         end
       end
 
-      assign cleared[path*RNTIS+:RNTIS] = contradicted;
-      assign dead[path] = failed ||
-          (scrambled_reg && ((alive_reg[path] & ~contradicted) == {RNTIS{1'b0}}));
+      assign cleared[path*RNTIS+:RNTIS] = failed ? {RNTIS{1'b1}} : contradicted;
+      assign dead[path] = ((alive_reg[path] & ~cleared[path*RNTIS+:RNTIS]) == {RNTIS{1'b0}});
       assign alive[path*RNTIS+:RNTIS] = alive_reg[path];
     end
   endgenerate

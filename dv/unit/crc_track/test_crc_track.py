@@ -109,8 +109,6 @@ class TrackBench:
         return to_int(self.dut.accumulator_reg[path])
 
     def check_alive(self):
-        if not self.model.scrambled:
-            return
         word = to_int(self.dut.alive)
         for path in sorted(self.live):
             got = (word >> (path * RNTIS)) & ((1 << RNTIS) - 1)
@@ -200,10 +198,10 @@ class TrackBench:
             self.counts["full_lists"] += 1
         for path in live_after:
             if kill[path]:
-                if self.model.scrambled and self.model.alive[path] == 0:
-                    self.counts["mask_kills"] += 1
-                else:
+                if self.model.failed[path]:
                     self.counts["crc_kills"] += 1
+                else:
+                    self.counts["mask_kills"] += 1
             elif self.model.alive[path] != alive_before[path]:
                 self.counts["mask_clears"] += 1
 

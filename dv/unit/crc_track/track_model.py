@@ -24,20 +24,23 @@ def rnti_bit(rnti, parity):
 
 
 class TrackModel:
-    """Accumulators and RNTI-alive masks of every slot, folded leaf by leaf."""
+    """Accumulators and alive masks of every slot, folded leaf by leaf. The
+    mask is the path's dead mark: a job without RNTIs has one bit, a failed
+    unscrambled parity bit clears the whole mask, and an empty mask is dead."""
 
     def __init__(self, paths, rntis):
         self.paths = paths
         self.rntis = rntis
         self.accumulator = [0] * paths
         self.alive = [0] * paths
+        self.failed = [False] * paths
         self.scrambled = False
         self.rnti = [0] * rntis
 
     def start(self, constant, scrambled, rnti):
         self.scrambled = scrambled
         self.rnti = list(rnti)
-        mask = (1 << len(rnti)) - 1 if scrambled else 0
+        mask = (1 << len(rnti)) - 1 if scrambled else 1
         self.accumulator = [constant] * self.paths
         self.alive = [mask] * self.paths
 
@@ -57,6 +60,7 @@ class TrackModel:
         accumulator = self.folded(origin, info, entries)
         alive = [self.alive[origin[path]] for path in range(self.paths)]
         kill = []
+        self.failed = [False] * self.paths
         for path in range(self.paths):
             failed = False
             for position, entry in enumerate(entries):
@@ -70,7 +74,10 @@ class TrackModel:
                 for number, rnti in enumerate(self.rnti):
                     if decided != expected ^ rnti_bit(rnti, entry.index):
                         alive[path] &= ~(1 << number)
-            kill.append(failed or (self.scrambled and alive[path] == 0))
+            if failed:
+                alive[path] = 0
+            self.failed[path] = failed
+            kill.append(alive[path] == 0)
         self.accumulator = accumulator
         self.alive = alive
         return kill
