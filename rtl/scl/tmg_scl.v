@@ -613,8 +613,11 @@ module tmg_scl (
   wire                      kill_valid;
   wire [         PATHS-1:0] kill_mask;
   wire                      leaf_done;
+  wire                      list_emptied;
   wire                      list_idle;
   wire [         PATHS-1:0] slot_valid;
+  wire [         PATHS-1:0] slot_dead;
+  wire [         PATHS-1:0] slot_live;
   wire [    PATHS*PM_W-1:0] slot_metric;
   wire [          PM_W-1:0] metric_offset;
   wire [PATHS*RNTI_MAX-1:0] alive;
@@ -656,8 +659,10 @@ module tmg_scl (
       .kill_valid      (kill_valid),
       .kill_mask       (kill_mask),
       .leaf_done       (leaf_done),
+      .emptied         (list_emptied),
       .idle            (list_idle),
       .slot_valid      (slot_valid),
+      .slot_dead       (slot_dead),
       .slot_metric     (slot_metric),
       .metric_offset   (metric_offset),
       .slot_origin     (),
@@ -704,10 +709,12 @@ module tmg_scl (
       .alive           (alive)
   );
 
-  // The job ends after the last leaf, or at once when a check leaves no path
+  // The job ends after the last leaf, or at once when a check or a sort
+  // leaves no path alive. A dead path never comes back.
   wire none_left;
 
-  assign none_left  = leaf_done && ((slot_valid & ~kill_mask) == {PATHS{1'b0}});
+  assign slot_live  = slot_valid & ~slot_dead;
+  assign none_left  = list_emptied || (leaf_done && ((slot_valid & ~kill_mask) == {PATHS{1'b0}}));
   assign decode_end = (last_issued && list_idle) || none_left;
 
   // ===========================================================================
@@ -742,7 +749,7 @@ module tmg_scl (
       .k              (k_reg),
       .scrambled      (scrambled_reg),
       .rnti           (rnti_reg),
-      .slot_valid     (slot_valid),
+      .slot_valid     (slot_live),
       .slot_metric    (slot_metric),
       .metric_offset  (metric_offset),
       .slot_alive     (alive),

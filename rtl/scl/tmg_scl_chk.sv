@@ -46,10 +46,14 @@ module tmg_scl_chk #(
     input logic                           rate0_finish,
     input logic                           finishing,
     input logic [              PATHS-1:0] slot_valid,
-    // list capacity and leaf checks
-    input logic [                    3:0] capacity,
+    // dead marks, leaf checks and the final choice
+    input logic [              PATHS-1:0] slot_dead,
     input logic                           leaf_done,
     input logic [              PATHS-1:0] kill_mask,
+    input logic                           decode_end,
+    input logic                           final_pick,
+    input logic                           final_best_valid,
+    input logic [             PATH_W-1:0] final_best,
     // sorter at its use
     input logic                           sort_valid,
     input logic [         LANES*PM_W-1:0] sort_in_metric,
@@ -197,56 +201,95 @@ module tmg_scl_chk #(
   else $error("Rate-0 finish in the cycle after the list was finishing");
 
   // ===========================================================================
-  // List capacity
+  // Dead marks
   // ===========================================================================
-  // The capacity is set at the start of a job and afterwards only falls, by
-  // the number of live paths that a leaf check kills, two edges after the
-  // check. A sort keeps min(capacity, valid candidates) survivors from slot 0.
-  logic [3:0] live_count;
-  logic [3:0] kill_count;
-  logic [3:0] candidate_count;
-  logic       check_q;
-  logic [3:0] capacity_q;
-  logic [3:0] after_kills_q;
-  logic [3:0] after_kills_qq;
-  logic [3:0] survivors_q;
+  // A dead path keeps its slot. Its children inherit the mark, a check only
+  // adds marks, and the sort sees every occupied slot whatever its mark, so
+  // every valid candidate that the sorter returns survives.
+  logic [PATHS-1:0] children_dead;
+  logic [PATHS-1:0] children_dead_q;
+  logic [PATHS-1:0] sort_mask_q;
+  logic [PATHS-1:0] dead_q;
+  logic [PATHS-1:0] valid_q;
+  logic [PATHS-1:0] killed_q;
+  logic             check_q;
+  logic             start_q;
+  logic             sort_q;
+  logic             occupied_sorted;
 
-  assign live_count      = 4'($countones(slot_valid));
-  assign kill_count      = 4'($countones(slot_valid & kill_mask));
-  assign candidate_count = 4'($countones(sort_out_mask));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) check_q <= 1'b0;
-    else check_q <= leaf_done && !start;
-    capacity_q     <= capacity;
-    after_kills_q  <= capacity - kill_count;
-    after_kills_qq <= after_kills_q;
-    survivors_q    <= (capacity < candidate_count) ? capacity : candidate_count;
+  always_comb begin
+    occupied_sorted = 1'b1;
+    for (int slot = 0; slot < PATHS; slot++) begin
+      children_dead[slot] = sort_out_mask[slot] &&
+          slot_dead[sort_out_index[slot*4+1+:PATH_W]];
+      if ((sort_in_mask[2*slot] != slot_valid[slot]) ||
+          (sort_in_mask[2*slot+1] != slot_valid[slot])) begin
+        occupied_sorted = 1'b0;
+      end
+    end
   end
 
-  live_within_capacity :
-  assert property (@(posedge clk) live_count <= capacity)
-  else $error("more live paths than the list capacity");
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+      start_q <= 1'b0;
+      sort_q  <= 1'b0;
+    end else begin
+      check_q <= leaf_done && !start;
+      start_q <= start;
+      sort_q  <= sort_valid;
+    end
+    children_dead_q <= children_dead;
+    sort_mask_q     <= sort_out_mask;
+    dead_q          <= slot_dead;
+    valid_q         <= slot_valid;
+    killed_q        <= slot_valid & kill_mask;
+  end
 
-  capacity_never_rises :
-  assert property (@(posedge clk) !start |=> capacity <= capacity_q)
-  else $error("list capacity rose within a job");
+  dead_occupies_slot :
+  assert property (@(posedge clk) (slot_dead & ~slot_valid) == '0)
+  else $error("a dead mark on a free slot");
 
-  capacity_only_at_kills :
-  assert property (@(posedge clk) (!start && !check_q) |=> capacity == capacity_q)
-  else $error("list capacity changed away from a leaf check");
+  sort_by_metric_alone :
+  assert property (@(posedge clk) sort_valid |-> occupied_sorted)
+  else $error("a sort candidate masked for another reason than a free slot");
 
-  capacity_falls_by_kills :
-  assert property (@(posedge clk) (leaf_done && !start) ##1 !start |=> capacity == after_kills_qq)
-  else $error("list capacity did not fall by the kills of the leaf check");
+  survivors_all_kept :
+  assert property (@(posedge clk) sort_valid |=> slot_valid == sort_mask_q)
+  else $error("a valid candidate returned by the sorter did not survive");
 
-  survivors_fill_capacity :
-  assert property (@(posedge clk) sort_valid |=> live_count == survivors_q)
-  else $error("survivors of a sort differ from min(capacity, valid candidates)");
+  dead_children_dead :
+  assert property (@(posedge clk) sort_valid |=> slot_dead == children_dead_q)
+  else $error("a survivor's dead mark differs from its parent's");
 
-  survivors_from_first_slot :
-  assert property (@(posedge clk) sort_valid |=> (slot_valid & (slot_valid + 1'b1)) == '0)
-  else $error("survivors of a sort leave a slot free below a live one");
+  check_marks_dead :
+  assert property (@(posedge clk) (check_q && !start) |->
+      (slot_valid == valid_q) && (slot_dead == killed_q))
+  else $error("a leaf check freed a slot or marked other paths than the tracker's");
+
+  dead_stays_dead :
+  assert property (@(posedge clk)
+      (!start_q && !sort_q) |-> (dead_q & slot_valid & ~slot_dead) == '0)
+  else $error("a dead path came back alive away from a sort");
+
+  ends_when_none_alive :
+  assert property (@(posedge clk)
+      (leaf_done && !start && ((slot_valid & ~kill_mask) == '0)) |-> decode_end)
+  else $error("the decode went on after a check left no path alive");
+
+  ends_when_sort_empties :
+  assert property (@(posedge clk)
+      (sort_valid && ((sort_out_mask & ~children_dead) == '0)) |=> decode_end || start)
+  else $error("the decode went on after a sort left no path alive");
+
+  pick_is_alive :
+  assert property (@(posedge clk) (final_pick && final_best_valid) |->
+      slot_valid[final_best] && !slot_dead[final_best])
+  else $error("the final choice is not an alive path");
+
+  pick_when_alive :
+  assert property (@(posedge clk) final_pick |-> final_best_valid == ((slot_valid & ~slot_dead) != '0))
+  else $error("the final choice missed an alive path or took a dead one");
 
   // ===========================================================================
   // Sorter outputs at their use

@@ -42,9 +42,11 @@ module tmg_scl_list #(
     input  wire                     kill_valid,
     input  wire [        PATHS-1:0] kill_mask,
     output wire                     leaf_done,
+    output wire                     emptied,
     output wire                     idle,
     // slot state
     output wire [        PATHS-1:0] slot_valid,
+    output wire [        PATHS-1:0] slot_dead,
     output wire [   PATHS*PM_W-1:0] slot_metric,
     output wire [         PM_W-1:0] metric_offset,
     output wire [ PATHS*PATH_W-1:0] slot_origin,
@@ -61,7 +63,6 @@ module tmg_scl_list #(
   localparam [PM_W-1:0] METRIC_MAX = {PM_W{1'b1}};
   localparam [PATH_W-1:0] FIRST_ENTRY = {PATH_W{1'b0}};
   localparam integer SORT_LIST_W = $clog2($clog2(PATHS) + 1);
-  localparam integer CAPACITY_W = 4;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_RUN = 3'd1;
@@ -91,6 +92,7 @@ module tmg_scl_list #(
   wire              do_update;
   wire              do_split;
   wire              sorted;
+  wire              sort_empties;
 
   assign size      = 6'd1 << level_reg;
   assign list_size = 5'd1 << list_log2;
@@ -146,7 +148,7 @@ module tmg_scl_list #(
         end
         STATE_SORT: begin
           if (sorted) begin
-            state_reg <= STATE_RUN;
+            state_reg <= sort_empties ? STATE_IDLE : STATE_RUN;
           end
         end
         STATE_BITS: begin
@@ -414,50 +416,33 @@ module tmg_scl_list #(
   localparam [PATH_W-1:0] PATH_ONE = 1;
 
   // ===========================================================================
-  // List capacity
+  // Dead marks
   // ===========================================================================
-  // A killed path takes its slot with it for the rest of the job, so a split
-  // keeps at most capacity_reg survivors, the first ones of the sorter's
-  // order. The kills of a check are counted in the next cycle, away from the
-  // check's own path; the next sort is at least four cycles later.
-  reg     [     PATHS-1:0] killed_reg;
-  reg     [CAPACITY_W-1:0] capacity_reg;
-  reg     [CAPACITY_W-1:0] kill_count;
-  reg     [     PATHS-1:0] capacity_allows;
-  integer                  kill_slot;
-  integer                  allow_slot;
+  // A path whose alive mask a check empties keeps its slot and competes in
+  // every sort by metric alone. Its mark follows it to its children, and only
+  // the final choice and the end of the job look at it.
+  reg [PATHS-1:0] dead_reg;
+  reg [PATHS-1:0] survivor_dead;
+  reg             emptied_reg;
+  integer         survivor_slot;
+
+  always @(*) begin
+    for (survivor_slot = 0; survivor_slot < PATHS; survivor_slot = survivor_slot + 1) begin
+      survivor_dead[survivor_slot] = sorter_mask[survivor_slot] &&
+          dead_reg[sorter_index[survivor_slot*4+1+:PATH_W]];
+    end
+  end
+
+  // A sort whose survivors are all dead ends the job. The list stops there,
+  // without the leaf's remaining steps or its check, and reports it a cycle
+  // later.
+  assign sort_empties = (sorter_mask & ~survivor_dead) == {PATHS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      killed_reg <= {PATHS{1'b0}};
-    end else if ((state_reg == STATE_CHECK) && kill_valid) begin
-      killed_reg <= valid_reg & kill_mask;
+      emptied_reg <= 1'b0;
     end else begin
-      killed_reg <= {PATHS{1'b0}};
-    end
-  end
-
-  always @(*) begin
-    kill_count = {CAPACITY_W{1'b0}};
-    for (kill_slot = 0; kill_slot < PATHS; kill_slot = kill_slot + 1) begin
-      kill_count = kill_count + {{(CAPACITY_W - 1) {1'b0}}, killed_reg[kill_slot]};
-    end
-  end
-
-  always @(posedge clk) begin
-    // Reset leaves one live slot, as in valid_reg
-    if (!rst_n) begin
-      capacity_reg <= {{(CAPACITY_W - 1) {1'b0}}, 1'b1};
-    end else if (start) begin
-      capacity_reg <= list_size[CAPACITY_W-1:0];
-    end else begin
-      capacity_reg <= capacity_reg - kill_count;
-    end
-  end
-
-  always @(*) begin
-    for (allow_slot = 0; allow_slot < PATHS; allow_slot = allow_slot + 1) begin
-      capacity_allows[allow_slot] = (allow_slot[CAPACITY_W-1:0] < capacity_reg);
+      emptied_reg <= sorted && sort_empties;
     end
   end
 
@@ -465,9 +450,17 @@ module tmg_scl_list #(
     if (!rst_n || start) begin
       valid_reg <= {{(PATHS - 1) {1'b0}}, 1'b1};
     end else if (sorted) begin
-      valid_reg <= sorter_mask & capacity_allows;
+      valid_reg <= sorter_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      dead_reg <= {PATHS{1'b0}};
+    end else if (sorted) begin
+      dead_reg <= survivor_dead;
     end else if ((state_reg == STATE_CHECK) && kill_valid) begin
-      valid_reg <= valid_reg & ~kill_mask;
+      dead_reg <= valid_reg & kill_mask;
     end
   end
 
@@ -597,6 +590,8 @@ module tmg_scl_list #(
   end
 
   assign slot_valid  = valid_reg;
+  assign slot_dead   = dead_reg;
+  assign emptied     = emptied_reg;
   assign slot_metric = metric_reg;
   assign slot_origin = origin_reg;
   assign sort_event  = sort_event_reg;
