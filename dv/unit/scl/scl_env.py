@@ -222,7 +222,8 @@ def kill_job(list_size, attempts=400):
         job.tables = tables
         job.expected = scl_fixed.decode_scl(llr6, tables, list_size, [rnti])
         kills = [event for event in job.expected.trace if event.kind == "kill"]
-        if kills and kills[0].leaf == leaf and not kills[0].paths and job.expected.early_stop:
+        if (kills and kills[0].leaf == leaf and kills[0].alive_paths == 0
+                and job.expected.early_stop):
             return job
     raise AssertionError("no case found that kills every path at the first parity bit")
 
@@ -248,10 +249,9 @@ class SclBench:
         self.accept_cycle = None
         self.result_cycle = None
         self.errors = []
-        self.before_valid = 0
+        self.before_living = 0
         self.before_alive = [0] * PATHS
         self.internal_errors = 0
-        self.capacity_due = None
 
     async def start(self):
         dut = self.dut
@@ -389,8 +389,8 @@ class SclBench:
         await RisingEdge(dut.clk)
         self.accept_cycle = self.cycle
         self.current = job
-        self.before_valid = 1
-        self.before_alive = [((1 << len(job.rntis)) - 1) if job.job_type == JOB_DCI else 0] * PATHS
+        self.before_living = 1
+        self.before_alive = [((1 << len(job.rntis)) - 1) if job.job_type == JOB_DCI else 1] * PATHS
         await FallingEdge(dut.clk)
         dut.job_valid.value = 0
 
@@ -449,9 +449,9 @@ class SclBench:
         """Samples the list after every sort and every CRC check.
 
         A sort is seen in the cycle of u_list.sort_event, when the survivors
-        are in the slot registers. A check is seen in the cycle after
-        u_track.kill_valid, when the kills and cleared alive bits are in, and
-        its capacity one cycle later.
+        and their dead marks are in the slot registers. A check is seen in the
+        cycle after u_track.kill_valid, when the new marks and cleared alive
+        bits are in.
         """
         dut = self.dut
         check_next = False
@@ -460,11 +460,6 @@ class SclBench:
             await ReadOnly()
             if dut.internal_err_pulse.value == 1:
                 self.internal_errors += 1
-            if self.capacity_due is not None:
-                job, number = self.capacity_due
-                kind, paths, _ = job.events[number]
-                job.events[number] = (kind, paths, to_int(dut.u_list.capacity_reg))
-                self.capacity_due = None
             check = check_next
             check_next = dut.u_track.kill_valid.value == 1
             if self.current is None:
@@ -473,6 +468,8 @@ class SclBench:
             if not (sort or check):
                 continue
             valid = to_int(dut.u_list.slot_valid)
+            dead = to_int(dut.u_list.slot_dead)
+            living = valid & ~dead
             metric = to_int(dut.u_list.slot_metric)
             origin = to_int(dut.u_list.slot_origin)
             alive_word = to_int(dut.u_track.alive)
@@ -487,14 +484,13 @@ class SclBench:
                     candidate = (index >> (4 * slot)) & 0xF
                     source = (origin >> (PATH_W * slot)) & ((1 << PATH_W) - 1)
                     paths.append((slot, candidate >> 1, candidate, metrics[slot], alive[source]))
-                self.current.events.append(("sort", tuple(paths),
-                                            to_int(dut.u_list.capacity_reg)))
-                self.before_valid = valid
+                self.current.events.append(("sort", tuple(paths), dead))
+                self.before_living = living
                 self.before_alive = [alive[(origin >> (PATH_W * s)) & ((1 << PATH_W) - 1)]
                                      for s in range(PATHS)]
             else:
                 killed = tuple(s for s in range(PATHS)
-                               if (self.before_valid >> s) & 1 and not (valid >> s) & 1)
+                               if (self.before_living >> s) & 1 and not (living >> s) & 1)
                 paths = tuple((s, s, -1, metrics[s], alive[s]) for s in range(PATHS)
                               if (valid >> s) & 1)
                 kind = None
@@ -504,10 +500,9 @@ class SclBench:
                          for s in range(PATHS)):
                     kind = "mask"
                 if kind is not None:
-                    self.current.events.append((kind, paths, None))
-                    self.capacity_due = (self.current, len(self.current.events) - 1)
+                    self.current.events.append((kind, paths, dead))
                 self.current.check_cycles.append(self.cycle)
-                self.before_valid = valid
+                self.before_living = living
                 self.before_alive = alive
 
 
@@ -515,24 +510,38 @@ class SclBench:
 # Checks against the model
 # ---------------------------------------------------------------------------
 def model_events(job):
+    """The model's trace as (kind, paths, dead slots), dead slots as a mask."""
     out = []
     for event in job.expected.trace:
         paths = tuple((p.slot, p.parent, p.candidate, p.metric, p.alive) for p in event.paths)
-        out.append((event.kind, paths, event.capacity))
+        dead = sum(1 << p.slot for p in event.paths if p.dead)
+        out.append((event.kind, paths, dead))
     return out
+
+
+def dead_at_end(job):
+    """Dead paths in the list after the model's last event."""
+    trace = job.expected.trace
+    return sum(1 for p in trace[-1].paths if p.dead) if trace else 0
+
+
+def ends_dead(job):
+    """The model's list holds no alive path after its last event."""
+    trace = job.expected.trace
+    return bool(trace) and trace[-1].alive_paths == 0
 
 
 def coverage(jobs):
     """Outcome and list-event counts of a set of jobs, from the model."""
     counts = {"jobs": len(jobs), "found": 0, "not_found": 0, "early_stop": 0, "sort": 0,
-              "kill": 0, "mask": 0, "short_list": 0}
+              "kill": 0, "mask": 0, "found_with_dead": 0, "ended_by_sort": 0}
     for job in jobs:
         counts["found" if job.expected.found else "not_found"] += 1
         counts["early_stop"] += int(job.expected.early_stop)
         for event in job.expected.trace:
             counts[event.kind] += 1
-        counts["short_list"] += int(job.expected.found and
-                                    min(job.expected.capacity, default=0) < job.list_size)
+        counts["found_with_dead"] += int(job.expected.found and dead_at_end(job) > 0)
+        counts["ended_by_sort"] += int(ends_dead(job) and job.expected.trace[-1].kind == "sort")
     return counts
 
 

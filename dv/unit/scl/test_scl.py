@@ -7,8 +7,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import LogicArray
 
 from scl_env import (LIST_MAX, LIST_SIZES, PBCH_FITS, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK,
-                     SclBench, check_job, code_fits, coverage, dci_job, decodes_sent, find_jobs,
-                     kill_job, kill_leaves, noise_job, pbch_job, random_dci_job, scrambled_leaves)
+                     SclBench, check_job, code_fits, coverage, dci_job, dead_at_end, decodes_sent,
+                     ends_dead, find_jobs, kill_job, kill_leaves, noise_job, pbch_job,
+                     random_dci_job, scrambled_leaves)
 from tmg_model import scl_fixed
 from unit_harness import Watchdog
 
@@ -187,18 +188,19 @@ async def test_kill_first_crc(dut, list_size):
     watchdog.stop()
     errors = check_job(job, dut._log)
     assert not errors, errors
-    assert job.events[-1][0] == "kill" and job.events[-1][1] == ()
+    assert job.events[-1][0] == "kill" and job.events[-1][1]
+    assert all(path[4] == 0 for path in job.events[-1][1]), job.events[-1]
 
 
 # ---------------------------------------------------------------------------
-# List capacity
+# Dead marks
 # ---------------------------------------------------------------------------
 # K = 64 and E = 108 put the 16 RNTI-scrambled parity bits of a DCI in
 # several leaves with splits between them.
 SPREAD_K = 64
 SPREAD_E = 108
-# The leaves left after an emptying check would take hundreds of cycles, and
-# an empty list is reported within a few cycles of its last check.
+# The leaves left after the last alive path dies would take hundreds of
+# cycles, and a list without an alive path is reported within a few cycles.
 EMPTY_END_CYCLES = 16
 
 
@@ -217,54 +219,96 @@ def sent_word_seen(job):
             and job.result["rnti_index"] == (job.sent_index or 0))
 
 
+def dead_seen(job):
+    """Dead paths in the engine's list at its last event."""
+    return bin(job.events[-1][2]).count("1") if job.events else 0
+
+
+def mostly_dead(job):
+    """Dead paths hold more than half of the list, or one of two slots."""
+    dead = dead_at_end(job)
+    return dead >= 1 if job.list_size == 2 else 2 * dead > job.list_size
+
+
+def sent_dci(list_size, name):
+    return lambda r: dci_job(r, K=SPREAD_K, E=SPREAD_E, list_size=list_size,
+                             snr_db=float(r.uniform(-4.0, 0.0)), rnti_count=4, name=name)
+
+
 @cocotb.test()
 @cocotb.parametrize(list_size=[1, 2, 4, 8])
-async def test_capacity_empty(dut, list_size):
-    """Noise candidates whose capacity falls at the kills of one leaf and
-    whose list is empty after a later one: not found at once."""
+async def test_dead_fill_end(dut, list_size):
+    """Noise candidates whose list fills with dead paths and whose last
+    alive path dies at a later check: not found at once."""
     rng = np.random.default_rng(80 + list_size)
     bench = SclBench(dut, rng, store_stall=0.0, result_stall=0.0)
     await bench.start()
 
-    def falls_then_empty(job):
-        kills = [event for event in job.expected.trace if event.kind == "kill"]
-        return (job.expected.early_stop and bool(kills) and kills[-1].paths == ()
-                and (list_size == 1 or len(kills) >= 2))
+    def fills_then_ends(job):
+        trace = job.expected.trace
+        if not (job.expected.early_stop and trace and trace[-1].kind == "kill"
+                and trace[-1].alive_paths == 0 and len(trace[-1].paths) == list_size):
+            return False
+        return list_size == 1 or any(0 < event.alive_paths < len(event.paths)
+                                     for event in trace[:-1])
 
     jobs = find_jobs(lambda r: noise_job(r, SPREAD_K, SPREAD_E, list_size,
                                          name=f"noise L={list_size}"),
-                     falls_then_empty, 3, 800 + 100 * list_size)
+                     fills_then_ends, 3, 800 + 100 * list_size)
     await run_checked(dut, bench, jobs)
     for job in jobs:
         last_leaf = scl_fixed.plan_leaves(job.tables.frozen)[-1]
         assert job.expected.trace[-1].leaf != last_leaf, job.name
         assert job.result["status"] == ST_NOT_FOUND, (job.name, job.result)
+        assert dead_seen(job) == list_size, (job.name, job.events[-1])
         delay = job.result_cycle - job.check_cycles[-1]
-        dut._log.info("%s: result %d cycles after the check that emptied the list",
+        dut._log.info("%s: result %d cycles after the check that killed the last alive path",
                       job.name, delay)
         assert delay <= EMPTY_END_CYCLES, (job.name, delay)
 
 
 @cocotb.test()
 @cocotb.parametrize(list_size=[2, 4, 8])
-async def test_capacity_short_list(dut, list_size):
-    """Sent DCIs in noise that end with fewer live paths than L, because
-    kills took their slots, and still decode the word that was sent."""
+async def test_dead_majority(dut, list_size):
+    """Sent DCIs in noise reported from a list in which dead paths hold most
+    of the slots at the end."""
     rng = np.random.default_rng(90 + list_size)
     bench = SclBench(dut, rng)
     await bench.start()
 
-    def short_and_sent(job):
-        return (decodes_sent(job) and job.expected.capacity[-1] < list_size
-                and len(job.expected.trace[-1].paths) < list_size)
+    def reported_among_dead(job):
+        return decodes_sent(job) and mostly_dead(job)
 
-    jobs = find_jobs(lambda r: dci_job(r, K=SPREAD_K, E=SPREAD_E, list_size=list_size,
-                                       snr_db=float(r.uniform(-4.0, 0.0)), rnti_count=4,
-                                       name=f"short L={list_size}"),
-                     short_and_sent, 3, 1000 + 100 * list_size)
+    jobs = find_jobs(sent_dci(list_size, f"among dead L={list_size}"),
+                     reported_among_dead, 3, 1000 + 100 * list_size)
     await run_checked(dut, bench, jobs)
     for job in jobs:
         assert sent_word_seen(job), (job.name, job.result)
+        assert dead_seen(job) == dead_at_end(job), (job.name, job.events[-1])
+
+
+@cocotb.test()
+@cocotb.parametrize(list_size=[2, 4, 8])
+async def test_dead_push_out(dut, list_size):
+    """Sent DCIs in noise whose last alive path is pushed out of the list by
+    dead paths with smaller metrics: the job ends at that sort, not found."""
+    rng = np.random.default_rng(95 + list_size)
+    bench = SclBench(dut, rng, store_stall=0.0, result_stall=0.0)
+    await bench.start()
+
+    def pushed_out(job):
+        trace = job.expected.trace
+        return (job.sent_payload is not None and job.expected.early_stop
+                and len(trace) >= 2 and trace[-1].kind == "sort"
+                and trace[-1].alive_paths == 0 and trace[-2].alive_paths > 0)
+
+    jobs = find_jobs(sent_dci(list_size, f"pushed out L={list_size}"),
+                     pushed_out, 2, 1200 + 100 * list_size)
+    await run_checked(dut, bench, jobs)
+    for job in jobs:
+        assert job.result["status"] == ST_NOT_FOUND, (job.name, job.result)
+        assert job.events[-1][0] == "sort" and dead_seen(job) == len(job.events[-1][1]), (
+            job.name, job.events[-1])
 
 
 @cocotb.test()
@@ -282,10 +326,8 @@ async def test_kills_several_leaves(dut, list_size):
     noise = find_jobs(lambda r: noise_job(r, SPREAD_K, SPREAD_E, list_size,
                                           name=f"noise L={list_size}"),
                       several, 2, 1400 + 100 * list_size)
-    sent = find_jobs(lambda r: dci_job(r, K=SPREAD_K, E=SPREAD_E, list_size=list_size,
-                                       snr_db=float(r.uniform(-4.0, 0.0)), rnti_count=4,
-                                       name=f"sent L={list_size}"),
-                     several, 2, 1800 + 100 * list_size)
+    sent = find_jobs(sent_dci(list_size, f"sent L={list_size}"), several, 2,
+                     1800 + 100 * list_size)
     jobs = noise + sent
     assert len(scrambled_leaves(jobs[0].tables)) >= 2, scrambled_leaves(jobs[0].tables)
     await run_checked(dut, bench, jobs)
@@ -293,9 +335,9 @@ async def test_kills_several_leaves(dut, list_size):
 
 @cocotb.test()
 @cocotb.parametrize(list_size=[1, 2, 4, 8])
-async def test_pbch_kills(dut, list_size):
-    """PBCH in noise with kills: sent words decoded from a shortened list
-    and, from L = 2 on, a list that ends empty."""
+async def test_pbch_dead(dut, list_size):
+    """PBCH in noise: sent words decoded beside dead paths (from L = 2 on)
+    and a list whose last alive path dies."""
     rng = np.random.default_rng(110 + list_size)
     bench = SclBench(dut, rng)
     await bench.start()
@@ -304,20 +346,19 @@ async def test_pbch_kills(dut, list_size):
         return pbch_job(r, list_size, snr_db=float(r.uniform(-14.0, -9.0)),
                         name=f"pbch L={list_size}")
 
-    def killed_and_sent(job):
+    def sent_beside_dead(job):
         if list_size == 1:
             return decodes_sent(job)
-        return decodes_sent(job) and job.expected.capacity[-1] < list_size
+        return decodes_sent(job) and dead_at_end(job) > 0
 
-    def emptied(job):
-        return job.expected.early_stop and bool(kill_leaves(job))
-
-    sent = find_jobs(make, killed_and_sent, 2, 2400 + 100 * list_size)
-    empty = find_jobs(make, emptied, 1, 2800 + 100 * list_size)
-    jobs = sent + empty
+    sent = find_jobs(make, sent_beside_dead, 2, 2400 + 100 * list_size)
+    ended = find_jobs(make, lambda job: job.expected.early_stop and ends_dead(job), 1,
+                      2800 + 100 * list_size)
+    jobs = sent + ended
     await run_checked(dut, bench, jobs)
     for job in sent:
         assert sent_word_seen(job), (job.name, job.result)
+        assert job.result["rnti_index"] == 0, (job.name, job.result)
     assert jobs[-1].result["status"] == ST_NOT_FOUND, jobs[-1].result
 
 
