@@ -21,7 +21,7 @@ from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOL
 
 from .defs import D
 from .engine_probes import (COMMIT_KINDS, COMMIT_TIE, DECIDED_STATUS, SCL_INSTANCES,
-                            SCL_NAMES, BpTraceWatch, CapacityWatch)
+                            SCL_NAMES, BpTraceWatch, DeadWatch)
 from .scoreboard import same_as_prediction
 
 ROOT = "top"
@@ -103,7 +103,8 @@ UCI_N32 = "UCI at N = 32"
 CORNER_BINS = [SATURATED_REPETITION, KILLED_FIRST_CRC, UPSET_QUEUED, UCI_N32]
 
 # False-report rules
-CAPACITY_BINS = [(size, capacity) for size in (1, 2, 4, 8) for capacity in range(size + 1)]
+DEAD_END_BINS = [(size, dead) for size in (1, 2, 4, 8) for dead in range(size + 1)]
+DEAD_KILL_BINS = [(size, dead) for size in (1, 2, 4, 8) for dead in range(1, size + 1)]
 CRC_G_PASS = "CRC pass, G-matrix pass"
 CRC_UNCHANGED = "CRC pass, word unchanged, G-matrix fail"
 CRC_NEITHER = "CRC pass, neither test, not counted"
@@ -255,13 +256,13 @@ def c25_corner(name):
     pass
 
 
-@CoverPoint(f"{ROOT}.c26.scl_capacity_at_end", bins=CAPACITY_BINS)
-def c26_capacity(item):
+@CoverPoint(f"{ROOT}.c26.scl_dead_at_end", bins=DEAD_END_BINS)
+def c26_dead_at_end(item):
     pass
 
 
-@CoverPoint(f"{ROOT}.c27.scl_capacity_in_job", bins=CAPACITY_BINS)
-def c27_capacity_value(item):
+@CoverPoint(f"{ROOT}.c27.scl_dead_at_kill", bins=DEAD_KILL_BINS)
+def c27_dead_at_kill(item):
     pass
 
 
@@ -403,34 +404,32 @@ class FunctionalCoverage(uvm_subscriber):
     def _start_probes(self, dut):
         """C26 to C28 come from the SCL list and the BP trace inside the top; a
         build without them (a netlist) leaves these points unhit."""
-        self.capacity_watches = [CapacityWatch(dut, instance) for instance in SCL_INSTANCES]
+        self.dead_watches = [DeadWatch(dut, instance) for instance in SCL_INSTANCES]
         self.trace_watch = BpTraceWatch(dut)
-        for watch in self.capacity_watches:
+        for watch in self.dead_watches:
             if watch.available:
-                watch.listeners.append(self._sample_capacity)
-        if not any(watch.available for watch in self.capacity_watches):
-            self.logger.warning("no SCL capacity register in this build, C26 and C27 not "
-                                "sampled")
+                watch.listeners.append(self._sample_dead)
+        found = [name for name, watch in zip(SCL_INSTANCES, self.dead_watches) if watch.available]
+        if found:
+            self.logger.info(f"C26 and C27 sample the dead marks of {', '.join(found)}")
+        else:
+            self.logger.warning("no SCL dead marks in this build, C26 and C27 not sampled")
         if self.trace_watch.available:
             self.trace_watch.listeners.append(self._sample_bp_word)
         else:
             self.logger.warning("no BP iteration trace in this build, C28 not sampled")
 
     @staticmethod
-    def _sample_capacity(job):
+    def _sample_dead(job):
         if job.status not in DECIDED_STATUS:
             return
-        if job.final is None or not 0 <= job.final <= job.list_size:
-            raise AssertionError(f"SCL list capacity {job.final} at the end of a job of "
-                                 f"list size {job.list_size}")
-        c26_capacity((job.list_size, job.final))
-
-        # the register holds the previous job's last value until the job loads L
-        values = job.values
-        if job.list_size in values:
-            values = values[values.index(job.list_size):]
-        for value in values:
-            c27_capacity_value((job.list_size, value))
+        counts = [job.final] + job.kills
+        if None in counts or not all(0 <= count <= job.list_size for count in counts):
+            raise AssertionError(f"SCL dead paths {counts} in a job of list size "
+                                 f"{job.list_size}")
+        c26_dead_at_end((job.list_size, job.final))
+        for count in job.kills:
+            c27_dead_at_kill((job.list_size, count))
 
     @staticmethod
     def _sample_bp_word(beat):

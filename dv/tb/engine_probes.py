@@ -5,7 +5,7 @@
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, First, RisingEdge, ValueChange
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge
 
 from .defs import D
 
@@ -393,10 +393,11 @@ class CacheWatch:
 
 
 # ===========================================================================
-# SCL list capacity
+# SCL dead marks
 # ===========================================================================
 SCL_INSTANCES = ("u_scl", "u_scl1")
-CAPACITY_PATH = ("u_list", "capacity_reg")
+DEAD_PATH = ("u_list", "dead_reg")
+CHECK_PATH = ("u_track", "kill_valid")
 BP_TERM_PATH = ("u_bp", "u_term")
 DECIDED_STATUS = (0x00, 0x01)
 
@@ -412,55 +413,65 @@ def find_handle(dut, path):
     return handle
 
 
+def _count(signal):
+    value = _word(signal)
+    return None if value is None else bin(value).count("1")
+
+
 @dataclass
-class CapacityJob:
-    """One SCL job: its list size, the capacity values the list held from the
-    previous result to its own (repeats dropped), and its end."""
+class DeadJob:
+    """One SCL job: its list size, the dead paths after each leaf check that
+    killed a path, and the dead paths at its result."""
 
     list_size: int
     accepted: int
-    values: list = field(default_factory=list)
+    kills: list = field(default_factory=list)
     final: int = None
     status: int = None
     result: int = None
 
 
-class CapacityWatch:
-    """SCL jobs of one engine with the list capacity at their result.
+class DeadWatch:
+    """SCL jobs of one engine with the number of dead paths in the list.
 
-    The capacity register is followed on its value changes, and the job and
-    result handshakes of the engine's own ports are sampled at every rising
-    edge while a valid is high, so an idle engine costs no samples.
-    `listeners` are called with each job once its result is offered.
+    The dead marks (one bit a slot, never on a free slot) are read in the
+    cycle of each leaf check and after it, and a rise between the two is a
+    kill. The job and result handshakes of the engine's own ports are sampled
+    at every rising edge while a valid is high, so an idle engine costs no
+    samples. `listeners` are called with each job once its result is offered.
     """
 
     def __init__(self, dut, instance=SCL_INSTANCES[0]):
         self.dut = dut
         engine = find_handle(dut, (instance,))
-        self.capacity = find_handle(engine, CAPACITY_PATH) if engine is not None else None
+        self.dead = find_handle(engine, DEAD_PATH) if engine is not None else None
+        self.check = find_handle(engine, CHECK_PATH) if engine is not None else None
         self.ports = [find_handle(engine, (name,)) if engine is not None else None
                       for name in ("job_valid", "job_ready", "job_list_log2", "res_valid",
                                    "res_status")]
-        self.available = self.capacity is not None and None not in self.ports
+        self.available = None not in [self.dead, self.check] + self.ports
         self.jobs = []
         self.listeners = []
         self.cycle = 0
-        self.changes = []
+        self.kills = []
         if self.available:
-            if self.current() is not None:
-                self.changes.append(self.current())
             self.tasks = [cocotb.start_soon(self._handshakes()),
-                          cocotb.start_soon(self._changes())]
+                          cocotb.start_soon(self._checks())]
 
     def current(self):
-        return _word(self.capacity)
+        return _count(self.dead)
 
-    async def _changes(self):
+    async def _checks(self):
+        dut = self.dut
         while True:
-            await ValueChange(self.capacity)
-            value = _word(self.capacity)
-            if value is not None and (not self.changes or self.changes[-1] != value):
-                self.changes.append(value)
+            await RisingEdge(self.check)
+            await ReadOnly()
+            before = self.current()
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            after = self.current()
+            if _bit(dut.rst_n) and before is not None and after is not None and after > before:
+                self.kills.append(after)
 
     async def _handshakes(self):
         dut = self.dut
@@ -475,6 +486,7 @@ class CapacityWatch:
             self.cycle += 1
             if _bit(dut.rst_n) == 0:
                 open_jobs.clear()
+                self.kills.clear()
                 continue
 
             # a result belongs to the oldest job without one
@@ -483,14 +495,15 @@ class CapacityWatch:
                 job.final = self.current()
                 job.status = _word(res_status)
                 job.result = self.cycle
-                job.values = self.changes[:]
-                self.changes = [job.final]
+                job.kills = self.kills[:]
+                self.kills.clear()
                 for listener in self.listeners:
                     listener(job)
             if _bit(job_valid) and _bit(job_ready):
-                job = CapacityJob(list_size=1 << (_word(list_log2) or 0), accepted=self.cycle)
+                job = DeadJob(list_size=1 << (_word(list_log2) or 0), accepted=self.cycle)
                 open_jobs.append(job)
                 self.jobs.append(job)
+                self.kills.clear()
 
 
 # ===========================================================================
