@@ -354,6 +354,11 @@ The SCL engine's ports are given in the following listing.
 The engine ignores the lanes of rows at or past N/16 and of info entries at or past K,
 whatever they hold, and the order of the table writes is free.
 
+``next_free`` is driven by a register. It falls in the cycle after the first table write
+of a set and rises in the cycle after the job accept or the ``next_discard_pulse`` that
+frees the set. It is low in reset and in the first cycle after reset, so no input of the
+engine reaches it through logic.
+
 The engine's sizes follow two macros of the shared definitions, so one RTL builds both the
 shipped engine and the reduced engine that the layout takes. The macros are given in the
 following table.
@@ -616,3 +621,7 @@ cycle after a fold         overwrite the entries under check
 ``fin_valid``              cycle would be lost
 ``fin_count`` at most 32   Leaves are at most 32 bits
 =========================  ============================================================
+
+Each slot's alive mask is its dead mark. A PBCH job starts with one bit set, a failed
+unscrambled parity bit clears the whole mask, and ``kill_mask`` flags every slot whose
+mask is empty after the check, also one that was dead before it.

@@ -41,9 +41,10 @@ T8    Store: arbitration, injected errors            ``llr_store``         Data,
 T9    Code construction over every DCI K and PBCH    ``codecon``           Model tables, ROM vs py3gpp
 T10   Scheduler: order, priority bound, slot         ``bsched``            One result per job
       reuse, abort, read errors, all-zero, retry
-T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, list     ``scl``,              Survivors after each sort,
-      capacity, a one-cycle reset at the end of a    ``scl_short_reset``   results, kills, capacity
-      channel load
+T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead     ``scl``,              Survivors after each sort,
+      marks, a list ended by a kill or by a sort,    ``scl_short_reset``   results, kills, dead marks
+      a one-cycle reset at the end of a channel
+      load
 T12   SCL latency, N = 512, K = 164, L = 8           ``scl``               Cycle count
 T13   Top level: DCI and PBCH, noise-free and        ``top_*``             Records vs model and
       AWGN, L = 1                                                          py3gpp payloads
@@ -234,8 +235,8 @@ C22   Store and cache errors, corrected and uncorrectable, injected once and per
 C23   UCI with CRC6 and CRC11, one and two code blocks, with and without PC bits, odd E
 C24   UCI repetition, puncturing and shortening, and the largest E for one and two blocks
 C25   Corner cases of the requirements that the points above leave out
-C26   SCL list capacity at the end of a job, 0 to L, for each list size
-C27   Every SCL list capacity value from L down to 0 taken during a job, for each list size
+C26   Dead SCL paths at the end of a job, 0 to L, for each list size
+C27   Dead SCL paths after each leaf check that kills a path, 1 to L, for each list size
 C28   The tests of a BP iteration's word: a CRC pass with the G-matrix test passed, a CRC
       pass on an unchanged word that fails the G-matrix test, a CRC pass with neither, and
       a CRC fail
@@ -259,11 +260,13 @@ CRC bit in decoding order, an uncorrectable store error on a job with the next j
 ring already published, and a UCI job at N = 32. The other corner cases of the requirements
 are C4 and C8.
 
-C26 to C28 are sampled in every top-level run from the probes of T36. C26 and C27 are taken
-at each SCL result with status ``OK`` or ``NOT_FOUND``, and C28 at each beat of the BP trace.
-Every legal code has at least six information bits up to its first parity bit in decoding
-order, so the list is full at the first check for every list size. A kill lowers the capacity
-and the live paths together and a split refills the list to the capacity, so the capacity at
-the end of a job equals the paths left. A value of two or more needs that many CRC-valid words
-for the job's RNTIs alive at the end, which a frame sent for one RNTI gives only at about the
-false-report rate, so those bins of C26 are excluded with this reason.
+C26 and C27 read the dead marks of both SCL engines' lists (``u_list.dead_reg`` in
+``u_scl`` and ``u_scl1``), and C28 the BP trace, in every top-level run. C26 is taken at each
+SCL result with status ``OK`` or ``NOT_FOUND``, and C27 after each leaf check of such a job at
+which the number of dead paths rose. C28 is taken at each beat of the BP trace. Every legal
+code has at least six information bits up to its first parity bit in decoding order, so the
+list is full at the first check for every list size, and a dead path keeps its slot, so the
+dead and alive paths at the end of a job add up to L. Fewer than L - 1 dead paths at the end
+leave two or more paths alive, which are that many CRC-valid words for the job's RNTIs. A
+frame sent for one RNTI gives them only at about the false-report rate, so those bins of C26
+are excluded with this reason.
