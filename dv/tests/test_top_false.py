@@ -8,10 +8,10 @@ import numpy as np
 
 from occasion import as_occasion, member, share_buffer
 from tb.bp_setup import TARGET_LLR_SCALE, THRESHOLD_DB, bp_fields, bp_outcome, chosen_registers
-from tb.engine_probes import BpTraceWatch, CapacityWatch, EngineProbe
+from tb.engine_probes import BpTraceWatch, EngineProbe
 from tb.env import TopTest, run
-from tb.jobs import PBCH_E, PBCH_K, Job
-from tmg_model import bp, codecon, ratercv, scl_fixed
+from tb.jobs import PBCH_E, PBCH_K, Job, encode
+from tmg_model import bp, codecon, construct, crc, ratercv, scl_fixed
 from tmg_model.codecon import SCRAMBLED_FROM
 from tmg_model.construct import PUNCTURING, REPETITION, SHORTENING, rate_matching_mode
 from tmg_model.layout import (BP_NOT_RUN, BP_RESOLVED, ENGINE_BP, ENGINE_NONE, ENGINE_SCL,
@@ -57,13 +57,36 @@ def scl_replay(job):
     return scl_fixed.decode_scl(slot_of(job), tables_of(desc), desc.list_size, rntis, trace=True)
 
 
-def capacity_course(result, list_size):
-    """The list capacity at the start of the job and after every leaf that changed it."""
-    course = [list_size]
-    for value in result.capacity:
-        if value != course[-1]:
-            course.append(value)
-    return course
+def dead_counts(result):
+    """Dead paths in the list after every event of the trace."""
+    return [len(event.paths) - event.alive_paths for event in result.trace]
+
+
+def ends_at(result, kind):
+    """The job ends early at an event of this kind (a sort or a kill)."""
+    return result.early_stop and result.trace[-1].kind == kind
+
+
+def pushed_out(result):
+    """The last alive path leaves the list at a sort, to dead paths of smaller metric."""
+    return (ends_at(result, "sort") and len(result.trace) > 1
+            and result.trace[-2].alive_paths > 0)
+
+
+def dead_ahead_of_choice(result):
+    """A dead path at the end has a smaller metric than the path chosen."""
+    final = result.trace[-1].paths
+    chosen = final[result.slot]
+    return any(path.dead and path.metric < chosen.metric for path in final)
+
+
+def total_sorts(tables, list_size):
+    return sum(scl_fixed.split_steps(leaf, list_size)
+               for leaf in scl_fixed.plan_leaves(tables.frozen))
+
+
+def sorts_left(result, tables, list_size):
+    return total_sorts(tables, list_size) - sum(1 for e in result.trace if e.kind == "sort")
 
 
 def kill_leaves(result):
@@ -134,30 +157,26 @@ def quantize(received, n0, scale):
 # Base test
 # ===========================================================================
 class FalseReportTest(TopTest):
-    """Probes of the SCL list capacity, the BP trace and both engines'
-    handshakes. Jobs are decoded one at a time, so every SCL job, BP pass
-    and engine handshake seen between a publication and its record belongs
-    to that job."""
+    """Probes of the BP trace and both engines' handshakes. Jobs are decoded
+    one at a time, so every BP pass and engine handshake seen between a
+    publication and its record belongs to that job."""
 
     async def start_probes(self):
         dut = self.env.dut
-        self.capacity = CapacityWatch(dut)
         self.trace = BpTraceWatch(dut)
         self.engines = EngineProbe(dut)
-        if not self.capacity.available:
-            raise AssertionError("no u_scl.u_list.capacity_reg or SCL job port in tmg_top")
+        self.full_cycles = {}
         if not self.trace.available:
             raise AssertionError("no iteration trace at u_bp.u_term in tmg_top")
 
     async def decode_alone(self, ring, job, limit=RECORD_CYCLES):
-        marks = (len(self.capacity.jobs), len(self.trace.passes), len(self.engines.scl_jobs),
-                 len(self.engines.bp_jobs))
+        marks = (len(self.trace.passes), len(self.engines.scl_jobs), len(self.engines.bp_jobs))
         await self.fw.submit(ring, [job])
         await self.fw.wait_records(limit)
-        job.notes["scl_runs"] = self.capacity.jobs[marks[0]:]
-        job.notes["bp_passes"] = self.trace.passes[marks[1]:]
-        job.notes["engine_jobs"] = (len(self.engines.bp_jobs) - marks[3],
-                                    len(self.engines.scl_jobs) - marks[2])
+        job.notes["bp_passes"] = self.trace.passes[marks[0]:]
+        job.notes["scl_jobs"] = self.engines.scl_jobs[marks[1]:]
+        job.notes["engine_jobs"] = (len(self.engines.bp_jobs) - marks[2],
+                                    len(self.engines.scl_jobs) - marks[1])
         return self.record_of(ring, job)
 
     def record_of(self, ring, job):
@@ -166,27 +185,41 @@ class FalseReportTest(TopTest):
             raise AssertionError(f"{job.label}: no record")
         return record
 
-    def check_capacity(self, job, result):
-        """One SCL job whose capacity register takes the model's values, in order."""
-        runs = job.notes["scl_runs"]
-        if len(runs) != 1:
+    def scl_cycles(self, job):
+        """Cycles from the SCL job handshake to its result, for the one SCL job."""
+        runs = job.notes["scl_jobs"]
+        if len(runs) != 1 or runs[0].result is None:
             raise AssertionError(f"{job.label}: {len(runs)} SCL jobs seen, one expected")
-        seen = runs[0]
-        expected = capacity_course(result, job.desc.list_size)
-        # the register holds the previous job's last value until the job loads L
-        values = seen.values
-        if values[:1] != expected[:1] and len(values) > 1:
-            values = values[1:]
-        problems = []
-        if seen.list_size != job.desc.list_size:
-            problems.append(f"list size {seen.list_size} on the SCL job port")
-        if values != expected:
-            problems.append(f"capacity {seen.values}, model {expected}")
-        if seen.final != expected[-1]:
-            problems.append(f"capacity {seen.final} at the result, model {expected[-1]}")
-        if problems:
-            raise AssertionError(f"{job.label}: " + "; ".join(problems))
-        self.logger.info(f"{job.label}: capacity {' -> '.join(map(str, expected))}")
+        return runs[0].result - runs[0].accepted
+
+    async def full_decode(self, desc):
+        """SCL cycles of a noise-free DCI that decodes to the end, once a shape."""
+        key = (desc.K, desc.E, desc.log2n, desc.list_log2)
+        if key not in self.full_cycles:
+            rntis = four_rntis(self.jobs)
+            job = self.jobs.dci(desc.K, desc.E, log2n=desc.log2n, rntis=rntis,
+                                tx_rnti=rntis[0], list_log2=desc.list_log2,
+                                label=f"full decode K{desc.K} E{desc.E} L{desc.list_size}")
+            await self.decode_alone(RING_HP, job)
+            expect_model(job, ST_OK, ENGINE_SCL, found=1)
+            self.full_cycles[key] = self.scl_cycles(job)
+        return self.full_cycles[key]
+
+    async def check_early_end(self, job, result):
+        """A job that the model ends early is answered sooner than a full
+        decode of its code, by at least 2 cycles for every sort it skips.
+        The split loop takes 4 cycles a sort, so half of that leaves room
+        for the engine's few cycles of wind-down."""
+        if not result.early_stop:
+            raise AssertionError(f"{job.label}: the model decodes to the end")
+        left = sorts_left(result, tables_of(job.desc), job.desc.list_size)
+        cycles = self.scl_cycles(job)
+        full = await self.full_decode(job.desc)
+        self.logger.info(f"{job.label}: ends at a {result.trace[-1].kind} with {left} sorts "
+                         f"left, {cycles} SCL cycles against {full} for a full decode")
+        if cycles > full - 2 * left:
+            raise AssertionError(f"{job.label}: {cycles} SCL cycles, a full decode takes "
+                                 f"{full} and the model skips {left} sorts")
 
     def check_trace(self, job, result):
         """One BP pass whose iteration trace equals the model's."""
@@ -208,40 +241,43 @@ class FalseReportTest(TopTest):
 
 
 # ===========================================================================
-# SCL list capacity
+# SCL dead marks
 # ===========================================================================
-class NoiseListEmpties(FalseReportTest):
+class NoiseListFillsWithDead(FalseReportTest):
     """Noise-only DCI candidates, L = 8 and four RNTIs, BP off, chosen with
-    the model so that kills in three leaves or more lower the list capacity
-    to 0 and the job ends with no path left. Each record is NOT_FOUND from
-    SCL, and the capacity register falls exactly as in the model."""
+    the model so that the list holds seven dead paths and one alive before
+    the job ends at the check where the last alive path dies, four sorts or
+    more before the end of the code. Each record
+    is NOT_FOUND from SCL, and each SCL job ends sooner than a full decode
+    of the same code."""
 
-    max_cycles = 150_000
+    max_cycles = 200_000
 
     async def scenario(self):
         fw, jobs = self.fw, self.jobs
         await fw.setup(hp_size=8, np_size=4, cq_size=8)
         await self.start_probes()
-        for E in (216, 864):
+        for E in (108, 216, 864):
             job, result = search(
-                lambda: jobs.noise(DCI_K, E, THRESHOLD_DB[E], rntis=four_rntis(jobs),
-                                   list_log2=LIST_8, scale=TARGET_LLR_SCALE,
-                                   label=f"noise K64 E{E} L8"),
-                lambda job, result: result.early_stop and len(kill_leaves(result)) >= 3,
-                f"noise candidate at E {E} emptied at three leaves")
+                lambda: jobs.noise(DCI_K, E, THRESHOLD_DB[216 if E == 108 else E],
+                                   rntis=four_rntis(jobs), list_log2=LIST_8,
+                                   scale=TARGET_LLR_SCALE, label=f"noise K64 E{E} L8"),
+                lambda job, result: (ends_at(result, "kill")
+                                     and max(dead_counts(result)[:-1], default=0) == 7
+                                     and sorts_left(result, tables_of(job.desc), 8) >= 4),
+                f"noise candidate at E {E} whose list fills with dead paths")
             await self.decode_alone(RING_HP, job)
             expect_model(job, ST_NOT_FOUND, ENGINE_SCL, found=0)
-            if capacity_course(result, 8)[-1] != 0:
-                raise AssertionError(f"{job.label}: the model ends with capacity left")
-            self.check_capacity(job, result)
+            await self.check_early_end(job, result)
         await self.env.finish()
 
 
-class ShortListFindsDci(FalseReportTest):
+class DeadPathsHoldMostOfList(FalseReportTest):
     """DCIs over AWGN 1 dB below the SCL BLER 1e-3 point, four RNTIs, BP
-    off, L = 8 and 4, chosen with the model so that kills in two leaves or
-    more leave fewer than L paths while the DCI sent survives. Each record
-    reports that DCI, and the capacity register falls as in the model."""
+    off, L = 8 and 4, chosen with the model so that dead paths hold more
+    than half of the list at the end while the DCI sent is found, and a dead
+    path has a smaller metric than the path chosen. Each record reports
+    that DCI with the model's metric."""
 
     max_cycles = 150_000
 
@@ -259,16 +295,105 @@ class ShortListFindsDci(FalseReportTest):
             job, result = search(
                 make,
                 lambda job, result: (sent_payload_found(job, result)
-                                     and capacity_course(result, job.desc.list_size)[-1]
-                                     < job.desc.list_size
-                                     and len(kill_leaves(result)) >= 2),
-                f"DCI at E {E} found with a shrunken list")
+                                     and 2 * result.dead_paths[-1] > job.desc.list_size
+                                     and dead_ahead_of_choice(result)),
+                f"DCI at E {E} found among dead paths")
             job.label = f"DCI K64 E{E} L{1 << list_log2} at {THRESHOLD_DB[E] - 1.0:+.2f} dB"
             record = await self.decode_alone(RING_HP, job)
-            expect_model(job, ST_OK, ENGINE_SCL, found=1, rnti=job.rnti, rnti_idx=3)
+            expect_model(job, ST_OK, ENGINE_SCL, found=1, rnti=job.rnti, rnti_idx=3,
+                         metric=result.metric)
             if tuple(record.payload[:job.payload.size]) != tuple(int(b) for b in job.payload):
                 raise AssertionError(f"{job.label}: payload differs from the DCI sent")
-            self.check_capacity(job, result)
+            self.logger.info(f"{job.label}: found with {result.dead_paths[-1]} dead paths in "
+                             f"the list")
+        await self.env.finish()
+
+
+class AlivePathPushedOut(FalseReportTest):
+    """DCIs over AWGN 2 to 3 dB below the SCL BLER 1e-3 point, four RNTIs,
+    BP off, L = 8, chosen with the model so that a sort fills the list with
+    children of dead paths whose metrics are smaller than those of the last
+    alive path's children. The job ends at that sort: each record is
+    NOT_FOUND from SCL, and the SCL job ends sooner than a full decode."""
+
+    max_cycles = 150_000
+
+    async def scenario(self):
+        fw, jobs = self.fw, self.jobs
+        await fw.setup(hp_size=8, np_size=4, cq_size=8)
+        await self.start_probes()
+        for E, below in ((216, 3.0), (864, 2.0)):
+            def make(E=E, below=below):
+                rntis = four_rntis(jobs)
+                return jobs.dci(DCI_K, E, rntis=rntis, tx_rnti=rntis[1],
+                                es_n0_db=THRESHOLD_DB[E] - below, scale=TARGET_LLR_SCALE,
+                                list_log2=LIST_8,
+                                label=f"DCI K64 E{E} L8 at {THRESHOLD_DB[E] - below:+.2f} dB")
+
+            job, result = search(make, lambda job, result: pushed_out(result),
+                                 f"DCI at E {E} whose last alive path is pushed out",
+                                 tries=NOISE_SEARCH_TRIES)
+            await self.decode_alone(RING_HP, job)
+            expect_model(job, ST_NOT_FOUND, ENGINE_SCL, found=0)
+            await self.check_early_end(job, result)
+        await self.env.finish()
+
+
+def all_die_at_first_bit(result, tables):
+    """Every path is alive up to the leaf of the first parity bit in decoding
+    order and dead after its check, which ends the job."""
+    position = int(tables.info_positions[np.flatnonzero(tables.is_crc)[0]])
+    last = result.trace[-1]
+    kills = [event for event in result.trace if event.kind == "kill"]
+    return (ends_at(result, "kill") and len(kills) == 1
+            and last.leaf.start <= position < last.leaf.start + last.leaf.size
+            and all(event.alive_paths == len(event.paths) for event in result.trace[:-1])
+            and set(last.killed) == {path.slot for path in last.paths})
+
+
+def first_parity_job(jobs, K, E, list_log2, rntis):
+    """A noise-free DCI whose first parity bit in decoding order is inverted
+    before encoding, kept when the model kills every path at that bit."""
+    log2n = construct.select_n(K, E, construct.N_MAX_DOWNLINK).bit_length() - 1
+    tables = codecon.build_tables(codecon.JOB_DCI, log2n, K, E)
+    parity_bit = int(tables.index[np.flatnonzero(tables.is_crc)[0]])
+    for _ in range(SEARCH_TRIES):
+        payload = jobs.rng.integers(0, 2, K - 24).astype(np.uint8)
+        block = crc.dci_attach(payload, rntis[0])
+        block[K - 24 + parity_bit] ^= 1
+        bits = encode(block, K, E, log2n)
+        desc = Descriptor(type=TYPE_DCI, K=K, E=E, log2n=log2n, list_log2=list_log2,
+                          term=TERM_CRC, tag=jobs.next_tag(), rnti_cnt=len(rntis),
+                          rntis=rntis + [0] * (4 - len(rntis)))
+        llr = np.where(bits == 0, SLOT_LLR, -SLOT_LLR).astype(np.int8)
+        job = Job(desc=desc, llr=llr.tobytes(),
+                  label=f"DCI K{K} E{E} L{1 << list_log2}, parity bit {parity_bit} inverted")
+        result = scl_replay(job)
+        if all_die_at_first_bit(result, tables):
+            return job, result
+    raise AssertionError(f"no DCI of K {K} E {E} L {1 << list_log2} whose paths all die at "
+                         f"the first parity bit in {SEARCH_TRIES} tries")
+
+
+class EveryPathKilledAtFirstCrcBit(FalseReportTest):
+    """Noise-free DCIs with the first parity bit in decoding order
+    inverted, four RNTIs, L = 1 to 8 at E = 216, L = 2 at E = 108 and L = 8
+    at E = 864, chosen so that in the model every path is alive up to the leaf of
+    that bit and dead after its check, which ends the job. Each record is NOT_FOUND from
+    SCL, and each SCL job ends sooner than a full decode of the same code."""
+
+    max_cycles = 250_000
+
+    async def scenario(self):
+        fw, jobs = self.fw, self.jobs
+        await fw.setup(hp_size=8, np_size=4, cq_size=8)
+        await self.start_probes()
+        cases = [(216, list_log2) for list_log2 in range(4)] + [(108, 1), (864, 3)]
+        for E, list_log2 in cases:
+            job, result = first_parity_job(jobs, DCI_K, E, list_log2, four_rntis(jobs))
+            await self.decode_alone(RING_HP, job)
+            expect_model(job, ST_NOT_FOUND, ENGINE_SCL, found=0)
+            await self.check_early_end(job, result)
         await self.env.finish()
 
 
@@ -277,11 +402,11 @@ class ScrambledBitsInSeveralLeaves(FalseReportTest):
     parity bits lie in three leaves with splits between them, four RNTIs
     and L = 8: a DCI whose paths meet scrambled bits in two of those leaves,
     a noise-only candidate with a path left after the first of them (about
-    one in a hundred), and noise-only candidates that die there. The DCI is
-    reported, no noise candidate is, and every capacity course is the
-    model's."""
+    one in a hundred), and noise-only candidates whose paths all die there.
+    The DCI is reported, no noise candidate is, and every noise candidate's
+    SCL job ends sooner than a full decode."""
 
-    max_cycles = 200_000
+    max_cycles = 250_000
 
     async def scenario(self):
         fw, jobs = self.fw, self.jobs
@@ -321,22 +446,23 @@ class ScrambledBitsInSeveralLeaves(FalseReportTest):
 
         await self.decode_alone(RING_HP, true_job)
         expect_model(true_job, ST_OK, ENGINE_SCL, found=1, rnti=true_job.rnti)
-        self.check_capacity(true_job, true_result)
         for job, result in noise:
             await self.decode_alone(RING_HP, job)
             expect_model(job, ST_NOT_FOUND, ENGINE_SCL, found=0)
-            self.check_capacity(job, result)
+            if result.early_stop:
+                await self.check_early_end(job, result)
         await self.env.finish()
 
 
-class CapacityValues(FalseReportTest):
+class DeadCountValues(FalseReportTest):
     """DCI and PBCH jobs at L = 1, 2, 4 and 8, over AWGN and of noise
-    alone, added until the model's capacity courses take every value from
-    L down to 0 at each list size, and end at 0 (no path left) and at 1
-    (one path decoded) at each list size. Every course is checked against
-    the register."""
+    alone, added until the model's lists have held every number of dead
+    paths from 0 to L at each list size, with an end at a check at each
+    list size and an end at a sort at L = 4 and 8. Every record is compared
+    with the model's, and every job that the model ends early is answered
+    sooner than a full decode of its code."""
 
-    max_cycles = 400_000
+    max_cycles = 600_000
     SHAPES = ((48, 216), (64, 108), (88, 432), (124, 864))
 
     async def scenario(self):
@@ -344,9 +470,10 @@ class CapacityValues(FalseReportTest):
         await fw.setup(hp_size=8, np_size=8, cq_size=8)
         await self.start_probes()
         wanted = {(1 << log2, value) for log2 in range(4) for value in range((1 << log2) + 1)}
-        wanted |= {(1 << log2, "end", value) for log2 in range(4) for value in (0, 1)}
+        wanted |= {(1 << log2, "end", "kill") for log2 in range(4)}
+        wanted |= {(size, "end", "sort") for size in (4, 8)}
         chosen = []
-        for attempt in range(SEARCH_TRIES):
+        for attempt in range(4 * SEARCH_TRIES):
             if not wanted:
                 break
             list_log2 = attempt % 4
@@ -356,25 +483,29 @@ class CapacityValues(FalseReportTest):
             if kind == 0:
                 job = jobs.noise(K, E, 0.0, rntis=rntis, list_log2=list_log2)
             elif kind == 1:
-                job = jobs.dci(K, E, rntis=rntis, es_n0_db=-2.0 + (attempt % 5), scale=1.0,
+                job = jobs.dci(K, E, rntis=rntis, es_n0_db=-4.0 + (attempt % 7), scale=1.0,
                                list_log2=list_log2)
             else:
-                job = jobs.pbch(es_n0_db=-8.0 + (attempt % 5), list_log2=list_log2)
+                job = jobs.pbch(es_n0_db=-10.0 + (attempt % 7), list_log2=list_log2)
             result = scl_replay(job)
             size = job.desc.list_size
-            course = capacity_course(result, size)
-            new = ({(size, value) for value in course} | {(size, "end", course[-1])}) & wanted
+            reached = {(size, value) for value in dead_counts(result)}
+            if result.early_stop:
+                reached.add((size, "end", result.trace[-1].kind))
+            new = reached & wanted
             if new:
                 wanted -= new
                 chosen.append((job, result))
         if wanted:
-            raise AssertionError(f"capacity values never reached by the model: "
+            raise AssertionError(f"dead-path counts never reached by the model: "
                                  f"{sorted(wanted, key=str)}")
 
         for job, result in chosen:
             ring = RING_HP if job.desc.type == TYPE_DCI else RING_NP
             await self.decode_alone(ring, job)
-            self.check_capacity(job, result)
+            self.logger.info(f"{job.label}: dead paths {dead_counts(result)}")
+            if result.early_stop and job.desc.type == TYPE_DCI:
+                await self.check_early_end(job, result)
         await self.env.finish()
 
 
@@ -615,13 +746,23 @@ class DemapperScales(FalseReportTest):
 
 
 @cocotb.test()
-async def noise_list_empties(dut):
-    await run(NoiseListEmpties)
+async def noise_list_fills_with_dead(dut):
+    await run(NoiseListFillsWithDead)
 
 
 @cocotb.test()
-async def short_list_finds_dci(dut):
-    await run(ShortListFindsDci)
+async def dead_paths_hold_most_of_list(dut):
+    await run(DeadPathsHoldMostOfList)
+
+
+@cocotb.test()
+async def alive_path_pushed_out(dut):
+    await run(AlivePathPushedOut)
+
+
+@cocotb.test()
+async def every_path_killed_at_first_crc_bit(dut):
+    await run(EveryPathKilledAtFirstCrcBit)
 
 
 @cocotb.test()
@@ -630,8 +771,8 @@ async def scrambled_bits_in_several_leaves(dut):
 
 
 @cocotb.test()
-async def capacity_values(dut):
-    await run(CapacityValues)
+async def dead_count_values(dut):
+    await run(DeadCountValues)
 
 
 @cocotb.test()
