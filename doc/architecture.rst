@@ -217,9 +217,12 @@ child's codeword-domain partial sum beta_i is 0, and b - a when it is 1, saturat
 ---------------------
 
 The decoder keeps up to L paths in slots 0 to L - 1. A job starts with one path in slot 0,
-metric 0, an offset register OFS = 0 and a list capacity C = L. A decision that disagrees with the hard decision of
-its LLR alpha adds abs(alpha) to the path's metric. Every metric update of the live paths
-computes, for path p with cost D,
+metric 0 and an offset register OFS = 0. The splits double the number of paths until the
+list holds L, and the list never shrinks during a job. Each path is alive or dead
+(section 6.6), and a dead path is decoded, updated and sorted exactly as an alive one. A
+decision that disagrees with the hard decision of its LLR alpha adds abs(alpha) to the
+path's metric. Every metric update of the paths in the list computes, for path p with
+cost D,
 
     M_p <- min(1023, M_p - OFS + D)
 
@@ -232,19 +235,19 @@ normalization is added back.
 6.4 Splits and the sorter
 -------------------------
 
-A split step gives every live path p two candidates with indices 2p (keep) and 2p + 1
-(the alternative), each with value min(1023, M_p - OFS + D). The sorter returns the
-smallest valid candidates ordered by (value, index), so ties go to the lower index, and
-min(C, number of valid candidates) of them survive.
-Survivor j takes slot j, copies its parent's decided bits, partial sums, LLR pointers and
-CRC state, applies its own decision, and takes the candidate value as its metric; OFS
-becomes the value of survivor 0. Every split step is one sort.
+A split step gives every path p in the list two candidates with indices 2p (keep) and
+2p + 1 (the alternative), each with value min(1023, M_p - OFS + D). The sorter orders the
+candidates by (value, index), so ties go to the lower index, and the first
+min(L, number of candidates) of them survive. The order never depends on the alive masks.
+Survivor j takes slot j, copies its parent's decided bits, partial sums, LLR pointers,
+parity accumulator and alive mask, applies its own decision, and takes the candidate value
+as its metric. OFS becomes the value of survivor 0. Every split step is one sort.
 
 6.5 Leaf rules
 --------------
 
-The leaf rules are given in the following table, for each live path and with alpha that
-path's node LLRs. Positions are ordered by reliability, abs(alpha) ascending with ties to the
+The leaf rules are given in the following table, for each path in the list and with alpha
+that path's node LLRs. Positions are ordered by reliability, abs(alpha) ascending with ties to the
 lower position; i_1 is the least reliable and i_t the t-th.
 
 ============  =================================================================================
@@ -267,29 +270,50 @@ parity update, and a repetition node keeps the better of its two candidates, zer
 6.6 Distributed CRC
 -------------------
 
-Each path carries a 24-bit accumulator, initialized to the constant of section 5.2, and an
-RNTI-alive mask with one bit per RNTI of the job, initially all set. When a leaf completes
-(after its last split or update), every live path takes the leaf's information bits in
-increasing u-position order with their info entries. A payload bit that is 1 XORs its
-``COLUMN`` into the accumulator. A parity bit t is compared with accumulator bit t after all
-payload bits of the leaf are folded: for PBCH, and for DCI bits 0 to 7, a mismatch kills the
-path; for DCI bits 8 to 23, a mismatch with accumulator bit t XOR RNTI_r[23 - t] clears alive
-bit r, and the path dies when its mask is empty. The interleaver places every parity bit after
-the payload bits that it covers, so this equals a check at the bit. A killed path leaves its
-slot invalid, the sorter ignores it, and OFS is unchanged. Every path that was live before
-the check and is killed at it lowers C by one for the rest of the job, so k kills at one leaf
-lower C by k. No later split refills the slot of a killed path, so the parity bits checked
-before the end test the paths instead of choosing among them. PBCH follows the same rule.
-When no path is left the job ends at once as not found.
+Each path carries a 24-bit parity accumulator, initialized to the constant of section 5.2,
+and an alive mask. The mask of a DCI job has one bit for each of its RNTIs, and that of a
+PBCH job has one bit. Every bit is set when the job starts. A path is alive while its mask
+holds a set bit and dead when the mask is empty.
+
+When a leaf completes (after its last split or update), every path in the list takes the
+leaf's information bits in increasing u-position order with their info entries. A payload
+bit that is 1 XORs its ``COLUMN`` into the accumulator. Each parity bit t of the leaf is then
+compared with accumulator bit t, after all payload bits of the leaf are folded. The
+interleaver places every parity bit after the payload bits that it covers, so this equals a
+check at the bit. A mismatch clears mask bits as given in the following table.
+
+=================  ===================================  ==================================
+Job                Parity bits                          A mismatch clears
+=================  ===================================  ==================================
+PBCH               0 to 23                              the whole mask
+DCI                0 to 7                               the whole mask
+DCI                8 to 23                              bit r for every RNTI r for which
+                                                        the bit differs from accumulator
+                                                        bit t XOR RNTI_r[23 - t]
+=================  ===================================  ==================================
+
+A path dies at the check that empties its mask. A dead path keeps its slot, its metric and
+its place in every later sort, and its children copy its empty mask, so a dead path never
+becomes alive again. Which paths the list holds therefore depends on the metrics alone, and
+every parity bit that the list meets before the end tests the paths instead of choosing
+among them. Each path alive at the end has passed all 24 parity bits with the RNTI that it
+holds, so a candidate of noise alone with R RNTIs ends with at most L R 2^-24 alive (path,
+RNTI) pairs on average.
+
+The job ends at once as not found when no path in the list is alive. This is tested after
+the check of every leaf and after every sort, because a sort can fill the list with the
+children of dead paths when their values are smaller than those of every child of the
+alive paths. No later sort, check or final selection is made.
 
 6.7 Final selection
 -------------------
 
-After the last leaf the live path with the smallest metric is chosen, the lowest slot on a
-tie, and its matched RNTI is the lowest index of its alive mask. The payload a_0 to a_(A-1)
+After the last leaf the alive path with the smallest metric is chosen, the lowest slot on a
+tie. A dead path is never chosen, even when its metric is smaller. The matched RNTI of a
+DCI is the lowest index of the chosen path's alive mask. The payload a_0 to a_(A-1)
 (A = K - 24) is de-interleaved by ``INDEX``. The CRC unit recomputes CRC24C of the payload
 (with the 24 leading ones for DCI) and compares it with the decided parity bits, descrambled
-with the matched RNTI for DCI. A match reports the payload as found; a mismatch reports not
+with the matched RNTI for DCI. A match reports the payload as found. A mismatch reports not
 found and counts an internal error.
 
 7. BP decoding
