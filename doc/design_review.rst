@@ -14,7 +14,8 @@ state, full queues, and errors and resets in the middle of an operation. The R c
 from the review of the plan before design, and the S cases from a second review of the
 record, occasion and error handling. R18 to R23 come from the review of the false-report
 rules, whose first version compared the decided word's discrepancy with a fraction of the
-slot's LLR magnitude, and R18, R22 and R23 fell with that test. Each fault that held is listed below with its
+slot's LLR magnitude, and R18, R22 and R23 fell with that test. R28 was measured on the
+list-capacity rule of R20, which the dead marks replaced. Each fault that held is listed below with its
 severity, the fix, and the test or run that covers it. A test marked planned does not exist
 yet.
 
@@ -111,20 +112,16 @@ R19   A PBCH slot with only a few nonzero LLRs  High      A slot with fewer than
       all of them, here the all-zero codeword,            positions completes as not found        ``ratercv`` ``test_empty_slots``
       which passes the PBCH CRC, so a false               without a decode.
       MIB is reported.
-R20   K = 64, E = 108: the 16 scrambled bits    High      A killed path's slot is not refilled:   ``top_false`` ``noise_list_empties``,
-      fall in two or three leaves with splits             the list capacity drops by one per      ``short_list_finds_dci``,
-      between them, each split refills the                kill for the rest of the job. BP's CRC  ``scrambled_bits_in_several_leaves``,
-      list after the kills, and a noise                   test counts only a word that also       ``capacity_values``,
-      candidate reaches a report at roughly               passed the G-matrix test or is          ``bp_crc_pass_not_counted``; ``scl``
-      1e-3 to 2e-2.                                       unchanged from the previous iteration.  ``test_capacity_empty``,
-                                                                                                  ``test_capacity_short_list``,
-                                                                                                  ``test_kills_several_leaves``,
-                                                                                                  ``test_pbch_kills``; ``bp``
-                                                                                                  ``test_second_test``; ``make far``
+R20   K = 64, E = 108: the 16 scrambled bits    High      A killed path's slot is not refilled,   ``top_false``
+      fall in two or three leaves with splits             so every parity bit is a test (the      ``noise_list_fills_with_dead``,
+      between them, each split refills the                dead marks of R28). BP's CRC test       ``scrambled_bits_in_several_leaves``,
+      list after the kills, and a noise                   counts only a word that also passed     ``dead_count_values``,
+      candidate reaches a report at roughly               the G-matrix test or is unchanged from  ``bp_crc_pass_not_counted``; ``bp``
+      1e-3 to 2e-2.                                       the previous iteration.                 ``test_second_test``; ``make far``
 R21   The false-report estimate multiplied      Medium    The estimate runs the decoder that      ``make far``; model tests
       words that had already passed the                   reports, counts each CRC bit once and   ``test_leaf_bits_cover_every_parity_bit_once``,
-      scrambled bits by 2^-16, charging the               states its method, and the reports      ``test_full_list_is_charged_l_r_2_24``
-      CRC twice and coming out about 65,536               seen are given beside it.
+      scrambled bits by 2^-16, charging the               states its method, and the reports      ``test_full_list_is_charged_l_r_2_24``,
+      CRC twice and coming out about 65,536               seen are given beside it.               ``test_refilled_slots_exceed_the_target``
       times low.
 R22   The 6-bit saturation of channel LLRs and  High      Fell with the discrepancy test. The     ``top_false`` ``demapper_scales``
       repetition sums lowers the LLR magnitude            CRC rules of R20 do not depend on the   (scales 2, 4 and 8)
@@ -162,6 +159,14 @@ R27   SCL0 has just started a long job and      Low       An idle engine is chos
       cycles after the next one, whose record                                                     top-level run (a tie given
       waits for it.                                                                               to SCL1 fails); ``bsched_scl2``
                                                                                                   ``test_choice_rule``
+R28   K = 64 at the SNR of BLER 1e-2 with the   High      A killed path is marked dead and keeps  ``make bler``; ``top_false``
+      list capacity of R20: kills at the first            its slot, its children inherit the      ``dead_paths_hold_most_of_list``,
+      parity bits lower the capacity for the              mark and compete by metric, only alive  ``alive_path_pushed_out``,
+      rest of the job, so the list decodes                paths are chosen, and the job ends      ``every_path_killed_at_first_crc_bit``;
+      like a list of two or three, and the gap            when no path in the list is alive. The  model tests
+      to the floating-point list-8 decoder                list never depends on a CRC outcome,    ``test_dead_paths_keep_their_slots``,
+      grows to 0.39 dB at E = 216 and 0.47 dB             so the false-report bound stays         ``test_alive_path_pushed_out_ends_not_found``,
+      at E = 864, against 0.25 dB.                        L R 2^-24.                              ``test_final_choice_takes_smallest_alive_path``
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)

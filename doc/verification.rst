@@ -99,11 +99,12 @@ T34   Reduced engines of the layout (BP 32           ``bp_reduced``,       Model
       elements, SCL L up to 2, N up to 128)          ``scl_reduced``
 T35   False reports of noise-only DCI candidates     ``far``               No false report; CRC
       (bit-exact model)                                                    tests per candidate
-T36   Top level: SCL list capacity on noise and on   ``top_false``         Records vs model,
-      decoded DCIs, scrambled bits in three leaves                         capacity register and
-      at E = 108, a BP CRC pass that does not                              BP trace vs model,
-      count, empty slots and an empty leader,                              engine handshakes
-      demapper scales 2 to 8
+T36   Top level: SCL dead marks on noise and on      ``top_false``         Records vs model,
+      decoded DCIs, an alive path pushed out, every                        SCL time of an early
+      path killed at the first CRC bit, scrambled                          end, BP trace vs
+      bits in three leaves at E = 108, a BP CRC pass                       model, engine
+      that does not count, empty slots and an empty                        handshakes
+      leader, demapper scales 2 to 8
 T37   Top level, both SCL engines: busy at once,     ``top_scl2``,         Records vs model, ENGINE,
       an engine disabled in mid-traffic, a write     ``top_scl2_errors``   commits and starts per
       of 0 to ``SCL_EN``, watchdog and store                               engine, choice rule,
@@ -151,11 +152,14 @@ and to find the store rows of a retry. The three-bit case of T25 inverts three b
 outcome-cache entry in the array of the cache macro's simulation model, right after the
 entry is written, because ``ECC_INJECT`` flips at most two bits and SECDED corrects or detects
 every such error, so a recheck mismatch cannot be produced through the ports.
-T36 reads the SCL list's capacity register (``u_scl.u_list.capacity_reg``) with the list size
-on the SCL job port (``scl_job_list_log2``), and the BP engine's iteration trace
-(``trace_valid``, ``trace_iter``, ``trace_g_pass``, ``trace_crc_pass`` and ``trace_flips`` of
-``u_bp.u_term``), because the capacity and the tests of each iteration's word do not reach
-the ports. It decodes one job at a time, so every value seen between a job's publication and
+T36 reads the BP engine's iteration trace (``trace_valid``, ``trace_iter``, ``trace_g_pass``,
+``trace_crc_pass`` and ``trace_flips`` of ``u_bp.u_term``), because the tests of each
+iteration's word do not reach the ports. The dead marks do not reach the ports either, so
+T36 chooses each SCL case with the model and checks its record. A job that the model ends
+early, when no path in the list is alive, must give its SCL result at least 2 cycles per
+skipped sort sooner than a full decode of the same code, measured on the scheduler's SCL
+job and result handshakes. The split loop takes 4 cycles a sort, and the other half is left
+for the engine to wind down. It decodes one job at a time, so every value seen between a job's publication and
 its record belongs to that job, and it counts engine jobs with the T28 probe to show that an
 empty slot reaches no engine.
 
