@@ -271,7 +271,8 @@ async def test_dead_fill_end(dut, list_size):
 @cocotb.parametrize(list_size=[2, 4, 8])
 async def test_dead_majority(dut, list_size):
     """Sent DCIs in noise reported from a list in which dead paths hold most
-    of the slots at the end."""
+    of the slots at the end, one of them with a dead path of smaller metric
+    than the reported one."""
     rng = np.random.default_rng(90 + list_size)
     bench = SclBench(dut, rng)
     await bench.start()
@@ -279,8 +280,15 @@ async def test_dead_majority(dut, list_size):
     def reported_among_dead(job):
         return decodes_sent(job) and mostly_dead(job)
 
-    jobs = find_jobs(sent_dci(list_size, f"among dead L={list_size}"),
-                     reported_among_dead, 3, 1000 + 100 * list_size)
+    def dead_path_better(job):
+        paths = job.expected.trace[-1].paths
+        alive = [path.metric for path in paths if not path.dead]
+        dead = [path.metric for path in paths if path.dead]
+        return reported_among_dead(job) and min(dead) < min(alive)
+
+    make = sent_dci(list_size, f"among dead L={list_size}")
+    jobs = find_jobs(make, reported_among_dead, 2, 1000 + 100 * list_size)
+    jobs += find_jobs(make, dead_path_better, 1, 1000 + 100 * list_size)
     await run_checked(dut, bench, jobs)
     for job in jobs:
         assert sent_word_seen(job), (job.name, job.result)
