@@ -412,7 +412,7 @@ word of the first iteration is qualified only by the G-matrix test. The rule hol
 mode, and in the G-matrix and both modes the G-matrix test already qualifies the word. A
 CRC pass of a word that is not qualified does not end the pass. Both qualifying tests are
 independent of the CRC, so only qualified words are tested against it. A candidate of noise
-alone runs 9.4 to 10.3 iterations on average (``make far``), and testing the word of each with
+alone runs 9.3 to 10.3 iterations on average (``make far``), and testing the word of each with
 R RNTIs would report a false DCI at about 10 R 2^-24 a candidate, more than BP's share of at
 most 2^-22. The figures that chose the rule are given in section 7.6.
 
@@ -439,16 +439,18 @@ over AWGN at the Es/N0 where list-8 SCL reaches BLER 1e-3, on the same 20,000 DC
 test (``make bp-target``). The results are given in the following table.
 
 =================  ===================  ===================
-Qualifying test    E = 216 (+0.46 dB)   E = 864 (-5.57 dB)
+Qualifying test    E = 216 (-0.20 dB)   E = 864 (-6.62 dB)
 =================  ===================  ===================
-G or unchanged     98.1 %, 4.14         97.9 %, 5.41
-G only             97.0 %, 4.12         96.6 %, 5.40
-Unchanged only     98.0 %, 5.05         97.8 %, 6.32
+G or unchanged     92.3 %, 4.91         82.1 %, 6.91
+G only             89.6 %, 4.86         79.0 %, 6.85
+Unchanged only     92.2 %, 5.76         81.9 %, 7.70
 =================  ===================  ===================
 
 Each cell gives the share of DCIs that BP resolves and the mean iterations of those
 resolved. G or unchanged is the rule of the block because it resolves the most DCIs at
-both E with the iterations of G only, while unchanged only takes about one iteration more.
+both E with nearly the iterations of G only, which falls below the 80 % of the BP target
+at E = 864, while unchanged only takes about 0.8 iterations more. The points are those of
+list-8 SCL with the dead marks of section 6.6.
 Its false-report estimate, the distinct words whose CRC BP tested
 times R 2^-24, is at most 2.5e-8 a candidate of noise alone against the 2^-22 (2.4e-7)
 of BP's share, with four RNTIs at E = 108, 216 and 864 (``make far``, 20,000 candidates a

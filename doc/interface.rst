@@ -322,12 +322,12 @@ covers the longest legal job of that engine (for BP, 63 iterations at N = 512 an
 load). A limit of 0 makes every job expire at once.
 
 The reset values of the BP registers, with the descriptor settings ``TERM`` CRC, ``BP_ITER``
-20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. With the list
-capacity and the qualifying test of the architecture document (sections 6.4 and 7.6), list-8
-SCL reaches BLER 1e-3 for DCI with K = 64 at +0.46 dB (E = 216) and -5.57 dB (E = 864), QPSK
-over AWGN, and there BP resolves 98.1 % and 97.9 % of the transmitted DCIs with a mean of
-4.14 and 5.41 iterations (``make bp-target``, 20,000 DCIs at each point). A candidate of noise
-alone ends after 9.4 to 10.3 iterations on average (``make far``).
+20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. With the dead
+marks and the qualifying test of the architecture document (sections 6.6 and 7.6), list-8
+SCL reaches BLER 1e-3 for DCI with K = 64 at -0.20 dB (E = 216) and -6.62 dB (E = 864), QPSK
+over AWGN, and there BP resolves 92.3 % and 82.1 % of the transmitted DCIs with a mean of
+4.91 and 6.91 iterations (``make bp-target``, 20,000 DCIs at each point). A candidate of noise
+alone ends after 9.3 to 10.3 iterations on average (``make far``).
 
 3.7 Error unit
 --------------
