@@ -217,7 +217,7 @@ bler-short:
 # CI_KNOWN_MISS and no error), it is reported as known instead of failing ci.
 CI_OUT        := build/ci
 CI_STEPS      := lint test elab mutants-ci bler-short bp-target-short far-short formal coverage
-CI_KNOWN      := bler-short
+CI_KNOWN      :=
 CI_KNOWN_MISS := target missed: gap
 
 # Simulation jobs of each step, so that the steps that run together share the

@@ -31,9 +31,10 @@ LIST_SIZE = 8
 CRC_BITS = 24
 CHUNK = 500
 
-# Es/N0 in dB where list-8 SCL with the list-capacity rule reaches BLER 1e-3
-# with K = 64 (the BP target's crossings at E = 216 and 864)
-POINTS = {108: 4.2, 216: 0.46, 864: -5.57}
+# Es/N0 in dB where list-8 SCL with dead marks reaches BLER 1e-3 with K = 64:
+# the BP target's crossings at E = 216 and 864, and at E = 108 a sweep of
+# 30,000 codewords a point with the BP target's code
+POINTS = {108: 3.80, 216: -0.20, 864: -6.62}
 
 # BP descriptor fields of the BP target, registers at their reset values
 BP_CRC = bp.BpSettings(term=bp.TERM_CRC, iter_cap=20, scale=14)

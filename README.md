@@ -48,7 +48,7 @@ listed below.
 | Channel LLR store (`rtl/llr_store`) | 8 slots in a `fakeram_256x128`, SECDED (104, 96) per row, the drain and three loaders (BP, SCL0, SCL1) served round robin, injection of one or two bit flips |
 | Code construction (`rtl/codecon`) | Frozen set with rate-matching pre-freezing, DL input-bit interleaver, CRC columns, UCI tables to N = 1,024 with PC positions, tables for BP, SCL0, SCL1 and the UCI encoder with decode builds first |
 | BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration, termination classes, final CRC check, watchdog |
-| SCL engines (`rtl/scl`, two instances) | List sizes 1 to 8, 64 PEs per path, pointer memory, Rate-0, Rate-1, repetition and SPC leaves, distributed-CRC kills, a list capacity that every kill lowers for the rest of the job so that every CRC bit is a test, final CRC recheck, reported metric with the normalizations added back |
+| SCL engines (`rtl/scl`, two instances) | List sizes 1 to 8, 64 PEs per path, pointer memory, Rate-0, Rate-1, repetition and SPC leaves, distributed-CRC dead marks (a killed path keeps its slot and its place in the sorts, so every CRC bit is a test, and the job ends when no path is alive), final CRC recheck, reported metric with the normalizations added back |
 | Sorter, CRC (`rtl/sorter`, `rtl/crc`) | 2-cycle 16-to-8 selection network; CRC24C, CRC11 and CRC6, per-path tracker, final check |
 | UCI encoder (`rtl/uci`) | CRC attach, segmentation with the filler bit, PC bits, polar transform to N = 1,024, sub-block interleaver, bit selection, triangular channel interleaver, 16-byte aligned output with strobes, watchdog |
 | Error unit (`rtl/err`) | Saturating counts of corrected and uncorrectable errors, CRC recheck mismatches and watchdog expiries of both SCL engines, first-error capture with the loading engine, injection into the store or the outcome cache |
@@ -69,10 +69,7 @@ mutant of the table), `make bler-short`, `make bp-target-short`,
 `make formal`, `make far-short` and `make coverage` (line and branch coverage of the unit runs
 and three top-level runs, and the cover points of the top-level runs of
 `make test`). The steps run side by side where they can, and mutants and
-coverage start after the test runs. `make bler-short` is on the known-issue
-list of `make ci`: it runs and prints its gaps, and a miss of the BLER target,
-which the known issues list, is reported as known instead of failing the run;
-any other failure of it fails the run. Each step's log and wall time are kept
+coverage start after the test runs. Each step's log and wall time are kept
 in `build/ci/`. `make test-long` runs the runs tagged `long`, and `make help`
 lists the other targets. The simulator, synthesis, layout and equivalence
 tools are called only from `tools/`; `tools/README.rst` gives their versions
@@ -88,10 +85,12 @@ second SCL engine for carrier aggregation. Every unit of the specification is
 built and runs at the top level, and the sign-off table below gives each
 check of the release and each target of the specification with its figure
 from this build and the make target that measured it. Targets are the
-specification's. The BLER target is missed with the list capacity (0.39 dB
-and 0.47 dB against 0.25 dB), and the known issues at the end list it with
-what else is missed or not done. None of them is a known data corruption or
-hang.
+specification's. This build replaces the list capacity of release 1.1 with
+dead marks: a path killed by a distributed-CRC check keeps its slot and
+competes in every sort by metric, only an alive path is chosen, and a job ends
+as not found when no path in the list is alive. With them the BLER target is
+met. The known issues at the end list what is missed or not done. None of
+them is a known data corruption or hang.
 
 ## Results
 
@@ -112,29 +111,37 @@ The checks and targets are given in the following table.
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,602 s, netlist of this build's `make synth`) | `make gate` |
-| CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.39 dB, missed (known issues) | `make bler` |
-| Same, E = 864 | at most 0.25 dB | 0.47 dB, missed (known issues) | `make bler` |
+| CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
+| Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
 | Same, SCL unit run from the job offer | at most 1,200 cycles | 916 cycles | `make scl-latency` |
 | Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, worst of 12 trials an engine | at most 1,200 cycles | 951 cycles on SCL0, 951 on SCL1 | `make scl-latency` |
 | 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 36,760 ungrouped, 27,465 with overlapping search spaces | `make occasion` |
 | Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,661 | `make occasion-ca` |
-| BP share of transmitted DCIs resolved at the SCL BLER 1e-3 point, K = 64, E = 216 (+0.46 dB), mean iterations of those resolved | at least 80 %, at most 8 | 98.1 %, 4.14 | `make bp-target` |
-| Same, E = 864 (-5.57 dB) | at least 80 %, at most 8 | 97.9 %, 5.41 | `make bp-target` |
+| BP share of transmitted DCIs resolved at the SCL BLER 1e-3 point, K = 64, E = 216 (-0.20 dB), mean iterations of those resolved | at least 80 %, at most 8 | 92.3 %, 4.91 | `make bp-target` |
+| Same, E = 864 (-6.62 dB) | at least 80 %, at most 8 | 82.1 %, 6.91 | `make bp-target` |
 | False reports of noise-only DCI candidates, K = 64, four RNTIs, L = 8, BP with the reset registers, E = 108, 216 and 864, two noise sources, 20,000 candidates each, TERM CRC and both: SCL's upper estimate a candidate | at most L R 2^-24 = 1.9e-6 | 1.907e-6 at every point | `make far` |
 | Same, BP's upper estimate a candidate | at most 2^-22 = 2.4e-7 | at most 2.5e-8 | `make far` |
-| Same, false reports seen | none | 0 of 120,000 with each termination mode | `make far` |
+| Same, false reports seen | none | 1 of 120,000 with each termination mode (SCL, AWGN at E = 864), missed (known issues) | `make far` |
 
 The BLER, BP and false-report figures were measured on the bit-exact model
-with the rules of this build. The BP point moved up by 0.7 to 1.1 dB because
-SCL's BLER 1e-3 point moved with the list capacity.
+with the rules of this build. SCL's BLER 1e-3 point moved down by 0.66 dB at
+E = 216 and 1.05 dB at E = 864 with the dead marks, and the BP target was
+measured again there. The noise of the false-report run is set at those
+points, and at E = 108 at +3.80 dB, which a sweep of the model outside the
+make targets gave (30,000 codewords a point).
 
 The false-report estimate runs the same decoders that report and counts each
 CRC bit once. BP's estimate is the number of distinct words whose CRC BP
 tested, times R 2^-24. For SCL, each (path, RNTI) pair is charged 2^-b when
-it enters the list, where b is the number of parity bits still ahead of it,
-and pairs that later leave the list are not credited back, so the estimate is
-an upper one. The (word, RNTI) pairs at the last CRC leaf, times 2^-m for that
+it enters the list, where b is the number of parity bits still ahead of it.
+Every path of the list counts, dead or alive, because the sort never looks at
+the marks, and pairs that later leave the list are not credited back. The
+estimate is an upper one because the list only grows, so every path of the
+final list took the place of one charged entry, and such a path is alive
+with an RNTI only if its word, chosen without the CRC, passes all 24 parity
+bits, with probability 2^-24. The list of these codes is full before the
+first parity bit, so the estimate is L R 2^-24 exactly. The (word, RNTI) pairs at the last CRC leaf, times 2^-m for that
 leaf's m bits, are reported beside it, and the run fails if that figure is
 more than three standard errors above L R 2^-24. Both estimates take each
 parity bit of a noise word to pass with probability one half.
@@ -150,9 +157,9 @@ target.
 | UCI encode, A = 1,706, N = 1,024, two code blocks, unit run without bus stall | 600 cycles (E = 8,192), 900 (E = 16,383) | 534 and 821 cycles | `make test SELECT=uci` |
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
-| Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.4 to 10.3 | `make far` |
+| Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.3 to 10.3 | `make far` |
 | Same, words whose CRC BP tested a candidate, TERM CRC / both | none | at most 0.105 / 0.003 | `make far` |
-| Same, SCL (word, RNTI) pairs at the final check a candidate, E = 216 and 864 (none reached it at E = 108) | none | 0.120 to 0.128 | `make far` |
+| Same, SCL (word, RNTI) pairs at the final check a candidate, E = 216 and 864 (none reached it at E = 108) | none | 0.113 to 0.135 | `make far` |
 | Carrier-aggregation load, share of the occasion with all eight store slots held, seeds 1 to 3 | none | 82.9, 85.2 and 84.7 % | `make occasion-ca` |
 | Same load with SCL1 disabled | none | 51,610 cycles, slots full 91.1 % | `make occasion-ca` |
 | Same load with BP on for both cells | none | 76,472 cycles, slots full 91.6 % | `make occasion-ca` |
@@ -279,19 +286,15 @@ Each line is a missed target, a weakness found by review or by a test, or a
 check that was not done, with its reason. None is a known data corruption or
 hang.
 
-- The BLER target is missed with the list capacity (`make bler` fails): the
-  gap to the floating-point list-8 decoder at BLER 1e-2 is 0.39 dB at
-  E = 216 and 0.47 dB at E = 864 (4,000 codewords a point), against 0.25 dB;
-  release 1.0 gave -0.02 and -0.08 dB. Kills at the first parity bits shrink
-  the list for the rest of the job, so late in the job the decoder behaves
-  like a shorter list. The rule has no setting to tune, so one attempt was
-  made. A second rule was measured on the bit-exact model by a script, not by
-  a make target (2,000 codewords a point): a killed path keeps its slot in the
-  sorts and is never chosen, and the job ends when every path is dead. Its
-  list never depends on a CRC outcome, so its false-report bound is the same
-  L R 2^-24, and its gap was within about 0.1 dB at both E. It is not built.
-  `make bler-short` stays in `make ci` on its known-issue list and reports the
-  gaps (0.54 dB at E = 864 at 1,000 codewords on this build).
+- `make far` fails on one false report seen: an AWGN candidate of noise alone
+  at E = 864 that BP misses and SCL reports, counted in both termination
+  modes, in 120,000 candidates a mode. Every estimate is within its bound
+  (SCL's L R 2^-24 at every point, BP's at most 2.5e-8). The (word, RNTI)
+  pairs that reach the final check give about 0.15 expected SCL reports over
+  the run (1.73e-6 to 2.06e-6 a candidate at E = 216 and 864), so one report
+  is what the L R 2^-24 rate gives about one run in seven; the run with the
+  list capacity of release 1.2 saw none at a similar rate. The run's seed was
+  not changed. `make far-short` (500 candidates a point) is what CI runs.
 - `make synth` fails by 2.3 ps at the layout estimate of one path group, from
   `rst_n` through the SCL table set's `next_free` port; between registers the
   worst slack is +17.9 ps. Two attempts were made on this build: the first,
@@ -337,10 +340,9 @@ hang.
   property `a_scl_job_held` of lane 1, while the same runs pass on the
   simulator and the three top-level coverage runs pass the same checker. The
   cause was not found in this build; the scheduler's lines are counted from
-  the top-level runs only. The cover-point bins of an SCL job that ends with a
-  list capacity of 2 or more are excluded as rare, not unreachable: the
-  capacity at the end equals the paths left, so they need two CRC-valid words
-  alive at the end.
+  the top-level runs only. The cover-point bins of an SCL job that ends with
+  two or more alive paths are excluded as rare, not unreachable: they need two
+  CRC-valid words alive at the end.
 - Reduced builds: the SCL engine builds only with `TMG_LIST_MAX` of 2 or 8
   and `TMG_LOG2N_MAX_DEC` of 7 to 9, and the BP engine with `TMG_BP_PES`
   from N/4 to N/2 of the largest N; other sizes stop elaboration on a named
