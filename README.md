@@ -293,8 +293,9 @@ hang.
   pairs that reach the final check give about 0.15 expected SCL reports over
   the run (1.73e-6 to 2.06e-6 a candidate at E = 216 and 864), so one report
   is what the L R 2^-24 rate gives about one run in seven; the run with the
-  list capacity of release 1.2 saw none at a similar rate. The run's seed was
-  not changed. `make far-short` (500 candidates a point) is what CI runs.
+  list capacity of release 1.2 saw none at a similar rate. The report is
+  candidate 149 of the work item with seed 494855465: one path alive at the
+  end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
 - `make synth` fails by 2.3 ps at the layout estimate of one path group, from
   `rst_n` through the SCL table set's `next_free` port; between registers the
   worst slack is +17.9 ps. Two attempts were made on this build: the first,
