@@ -9,6 +9,10 @@ Python integers, one job at a time, and records the iteration trace that
 the engine's trace port shows. The batch one works on NumPy arrays of many
 jobs of one code and is used for error-rate sweeps. Both give the same
 messages, decisions, classes and iteration counts.
+
+A job with BP_LIST above 0 runs up to BP_LIST further attempts after a miss
+that the gate lets through, each on the channel LLRs with the perturbation of
+its attempt added.
 """
 
 from dataclasses import dataclass, field, replace
@@ -17,7 +21,7 @@ import numpy as np
 
 from . import crc
 from .codecon import JOB_DCI, PARITY_BITS, rnti_parity_mask
-from .construct import polar_transform
+from .construct import SUBBLOCK_PATTERN, polar_transform
 
 # ---------------------------------------------------------------------------
 # Constants
@@ -59,6 +63,20 @@ RESET_STABLE = 2
 RESET_OSC = 2
 RESET_NOPROG = 5
 
+# List mode: BP_AMP, BP_SEED and BP_GATE reset values, field limits
+RESET_AMP = 8
+RESET_SEED = 0xACE1
+RESET_GATE_FLIPS = 2
+RESET_GATE_CONV = 1
+RESET_GATE_OSC = 1
+LIST_MAX = 3
+AMP_MAX = 31
+SEED_MAX = 0xFFFF
+FLIPS_MAX = 1023
+
+# Perturbation hash rounds: (rotation, constant)
+HASH_ROUNDS = ((5, 0x9E37), (9, 0x79B9), (3, 0x7F4A))
+
 
 @dataclass(frozen=True)
 class BpSettings:
@@ -69,6 +87,12 @@ class BpSettings:
     stable: int = RESET_STABLE
     osc: int = RESET_OSC
     noprog: int = RESET_NOPROG
+    bp_list: int = 0
+    amp: int = RESET_AMP
+    seed: int = RESET_SEED
+    gate_flips: int = RESET_GATE_FLIPS
+    gate_conv: int = RESET_GATE_CONV
+    gate_osc: int = RESET_GATE_OSC
 
 
 # ---------------------------------------------------------------------------
@@ -102,6 +126,87 @@ def _check_array(a, b, scale):
 
 def _sat_array(values):
     return np.clip(values, -MSG_MAX, MSG_MAX)
+
+
+# ---------------------------------------------------------------------------
+# List mode: perturbation, fixed positions and gate
+# ---------------------------------------------------------------------------
+def _rotl16(value, amount):
+    return ((value << amount) | (value >> (16 - amount))) & 0xFFFF
+
+
+def perturbation_hash(seed, attempt, positions):
+    """v3 of the counter hash for codeword positions i (array or int)."""
+    positions = np.asarray(positions, dtype=np.int64)
+    value = (((int(attempt) & 3) << 9) | (positions & 0x1FF)) ^ (int(seed) & 0xFFFF)
+    for amount, constant in HASH_ROUNDS:
+        value = ((value + _rotl16(value, amount)) & 0xFFFF) ^ constant
+    return value
+
+
+def perturbation(seed, attempt, N, amp):
+    """d(seed, attempt, i) for i = 0..N-1, triangular on -15..15 scaled by amp/16."""
+    if not 0 <= amp <= AMP_MAX:
+        raise ValueError(f"BP_AMP {amp} outside 0..{AMP_MAX}")
+    value = perturbation_hash(seed, attempt, np.arange(int(N)))
+    first = (value & 0xF) ^ ((value >> 8) & 0xF)
+    second = ((value >> 4) & 0xF) ^ ((value >> 12) & 0xF)
+    triangle = first + second - 15
+    magnitude = (np.abs(triangle) * int(amp) + 8) >> 4
+    return np.where(triangle < 0, -magnitude, magnitude)
+
+
+_PATTERN_INVERSE = np.argsort(np.asarray(SUBBLOCK_PATTERN))
+
+
+def fixed_positions(N, E, K):
+    """Codeword positions that rate matching punctures or shortens, (N,) bool.
+
+    Position i sits in sub-block b = i / (N/32); with p its place in the
+    sub-block pattern, j = p N/32 + i mod N/32 is its circular-buffer index.
+    """
+    N, E, K = int(N), int(E), int(K)
+    if E >= N:
+        return np.zeros(N, dtype=bool)
+    block = N // 32
+    i = np.arange(N)
+    j = _PATTERN_INVERSE[i // block] * block + i % block
+    if 16 * K <= 7 * E:
+        return j < N - E
+    return j >= E
+
+
+def perturb(llr6, seed, attempt, amp, fixed):
+    """Channel LLRs of an attempt: d added and saturated, fixed positions kept."""
+    values = np.asarray(llr6, dtype=np.int64)
+    d = perturbation(seed, attempt, values.shape[-1], amp)
+    moved = np.clip(values + d, -CHANNEL_MAX, CHANNEL_MAX)
+    return np.where(fixed, values, moved)
+
+
+def attempt_input(llr6, tables, settings, attempt):
+    """6-bit LLRs that attempt `attempt` loads, before the input shift."""
+    if attempt == 0:
+        return np.asarray(llr6, dtype=np.int64).copy()
+    fixed = fixed_positions(tables.N, tables.E, tables.K)
+    return perturb(llr6, settings.seed, attempt, settings.amp, fixed)
+
+
+def gate_allows(settings, cls, min_flips):
+    """An extra attempt may follow an attempt that ended with cls."""
+    if cls == CLASS_CONVERGED:
+        return bool(settings.gate_conv)
+    if cls == CLASS_OSCILLATION:
+        return bool(settings.gate_osc)
+    if cls == CLASS_UNCONVERGED:
+        return min_flips <= settings.gate_flips
+    return False
+
+
+def _gate_array(settings, cls, min_flips):
+    return (((cls == CLASS_CONVERGED) & bool(settings.gate_conv))
+            | ((cls == CLASS_OSCILLATION) & bool(settings.gate_osc))
+            | ((cls == CLASS_UNCONVERGED) & (min_flips <= settings.gate_flips)))
 
 
 # ---------------------------------------------------------------------------
@@ -279,6 +384,15 @@ class BpIteration:
     flips: int
     g_pass: bool
     crc_pass: int     # bit r set when RNTI r passes, bit 0 for PBCH
+    attempt: int = 0
+
+
+@dataclass
+class BpAttempt:
+    attempt: int
+    cls: int
+    iters: int
+    min_flips: int
 
 
 @dataclass
@@ -290,6 +404,8 @@ class BpResult:
     payload: np.ndarray
     internal_error: bool = False
     trace: list = field(default_factory=list)
+    extra: int = 0
+    attempts: list = field(default_factory=list)
 
     @property
     def status(self):
@@ -298,6 +414,11 @@ class BpResult:
     @property
     def class_name(self):
         return CLASS_NAMES[self.cls]
+
+    @property
+    def total_iters(self):
+        """Iterations of every attempt that ran."""
+        return sum(attempt.iters for attempt in self.attempts)
 
 
 def _validate(settings):
@@ -308,29 +429,17 @@ def _validate(settings):
     for name in ("stable", "osc", "noprog"):
         if not 0 <= getattr(settings, name) <= THRESHOLD_MAX:
             raise ValueError(f"{name} threshold outside 0..{THRESHOLD_MAX}")
+    limits = (("bp_list", LIST_MAX), ("amp", AMP_MAX), ("seed", SEED_MAX),
+              ("gate_flips", FLIPS_MAX), ("gate_conv", 1), ("gate_osc", 1))
+    for name, limit in limits:
+        if not 0 <= getattr(settings, name) <= limit:
+            raise ValueError(f"{name} {getattr(settings, name)} outside 0..{limit}")
 
 
-def bp_decode(llr6, tables, rntis=(), settings=None, **overrides):
-    """BP pass of one job from its store slot (N channel LLRs, -31..31).
-
-    ``tables`` is a ``codecon.CodeTables`` (N, K and the job type), ``rntis``
-    the job's RNTIs (ignored for PBCH), and the settings come from a
-    ``BpSettings`` or keywords (term, iter_cap, scale, shift, stable, osc,
-    noprog).
-    """
-    settings = replace(settings or BpSettings(), **overrides)
-    _validate(settings)
-    targets = _targets(tables, list(rntis))
-    N, K = tables.N, tables.K
+def _single_pass(ch, tables, targets, settings, attempt):
+    """One attempt on shifted channel LLRs: (class, t, bits, crc_pass, min_flips, trace)."""
+    K = tables.K
     info = [int(p) for p in tables.info_positions]
-    miss_payload = np.zeros(tables.A, dtype=np.uint8)
-
-    ch = bp_shift(llr6, settings.shift)
-    if len(ch) != N:
-        raise ValueError("llr6 must hold N LLRs")
-    if not ch.any():
-        return BpResult(CLASS_NOT_RUN, 0, False, 0, miss_payload)
-
     core = ScalarCore(ch, tables.frozen, tables.n_log, settings.scale)
     rules = Termination(settings)
     history = []
@@ -345,22 +454,62 @@ def bp_decode(llr6, tables, rntis=(), settings=None, **overrides):
         history.append(bits)
         g_pass = _transform_list(u) == x
         crc_pass = crc_test(bits, tables, targets)
-        trace.append(BpIteration(t, u, x, flips, g_pass, crc_pass))
+        trace.append(BpIteration(t, u, x, flips, g_pass, crc_pass, attempt))
         rules.update(t, flips, repeats)
         cls = rules.decide(t, g_pass, crc_pass != 0, flips)
         if cls is not None:
-            break
+            return cls, t, bits, crc_pass, rules.min_flips, trace
 
-    if cls != CLASS_RESOLVED:
-        return BpResult(cls, t, False, 0, miss_payload, trace=trace)
 
-    rnti_idx = (crc_pass & -crc_pass).bit_length() - 1
-    payload, decided = extract_payload(bits, tables)
-    rnti = rntis[rnti_idx] if tables.job_type == JOB_DCI else 0
-    if not final_check(payload, decided, tables, rnti):
-        return BpResult(CLASS_CONVERGED, t, False, 0, miss_payload, internal_error=True,
-                        trace=trace)
-    return BpResult(CLASS_RESOLVED, t, True, rnti_idx, payload, trace=trace)
+def bp_decode(llr6, tables, rntis=(), settings=None, start_attempt=0, **overrides):
+    """BP pass of one job from its store slot (N channel LLRs, -31..31).
+
+    ``tables`` is a ``codecon.CodeTables`` (N, K, E and the job type),
+    ``rntis`` the job's RNTIs (ignored for PBCH), and the settings come from a
+    ``BpSettings`` or keywords (term, iter_cap, scale, shift, stable, osc,
+    noprog, and bp_list, amp, seed, gate_flips, gate_conv, gate_osc of the
+    list mode). ``start_attempt`` is the attempt that a retry after a store
+    error on its reload resumes at; it runs without the gate.
+    """
+    settings = replace(settings or BpSettings(), **overrides)
+    _validate(settings)
+    if not 0 <= start_attempt <= settings.bp_list:
+        raise ValueError(f"start attempt {start_attempt} outside 0..{settings.bp_list}")
+    targets = _targets(tables, list(rntis))
+    miss_payload = np.zeros(tables.A, dtype=np.uint8)
+    llr6 = np.asarray(llr6, dtype=np.int64)
+    if len(llr6) != tables.N:
+        raise ValueError("llr6 must hold N LLRs")
+
+    trace = []
+    attempts = []
+    internal = False
+    attempt = start_attempt
+    while True:
+        ch = bp_shift(attempt_input(llr6, tables, settings, attempt), settings.shift)
+        if attempt == 0 and not ch.any():
+            return BpResult(CLASS_NOT_RUN, 0, False, 0, miss_payload)
+
+        cls, t, bits, crc_pass, min_flips, steps = _single_pass(ch, tables, targets, settings,
+                                                               attempt)
+        trace += steps
+        if cls == CLASS_RESOLVED:
+            rnti_idx = (crc_pass & -crc_pass).bit_length() - 1
+            payload, decided = extract_payload(bits, tables)
+            rnti = rntis[rnti_idx] if tables.job_type == JOB_DCI else 0
+            if final_check(payload, decided, tables, rnti):
+                attempts.append(BpAttempt(attempt, cls, t, min_flips))
+                return BpResult(CLASS_RESOLVED, t, True, rnti_idx, payload,
+                                internal_error=internal, trace=trace, extra=attempt,
+                                attempts=attempts)
+            # a recheck mismatch ends the attempt as a converged miss
+            cls = CLASS_CONVERGED
+            internal = True
+        attempts.append(BpAttempt(attempt, cls, t, min_flips))
+        if attempt >= settings.bp_list or not gate_allows(settings, cls, min_flips):
+            return BpResult(cls, t, False, 0, miss_payload, internal_error=internal,
+                            trace=trace, extra=attempt, attempts=attempts)
+        attempt += 1
 
 
 # ---------------------------------------------------------------------------
@@ -439,6 +588,11 @@ class BpBatchResult:
     rnti_idx: np.ndarray
     payload: np.ndarray
     internal_error: np.ndarray
+    extra: np.ndarray = None
+    min_flips: np.ndarray = None
+    total_iters: np.ndarray = None
+    # per attempt that ran on any job: (attempt, jobs, cls, iters, min_flips)
+    attempts: list = field(default_factory=list)
 
 
 def _column_matrix(tables):
@@ -453,19 +607,16 @@ def _column_matrix(tables):
     return matrix
 
 
-def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
-    """BP pass of many jobs of one code; llr6 has shape (jobs, N). No trace."""
-    settings = replace(settings or BpSettings(), **overrides)
-    _validate(settings)
-    targets = np.array(_targets(tables, list(rntis)), dtype=np.int64)
+def _batch_pass(ch, tables, targets, rntis, settings, zero_rule):
+    """One attempt on shifted LLRs (jobs, N): class, iterations, smallest flip
+    count, rechecked result and final info bits of every job."""
     K = tables.K
     info = np.asarray(tables.info_positions)
-
-    ch = bp_shift(np.asarray(llr6), settings.shift)
     B = ch.shape[0]
     cls = np.zeros(B, dtype=np.int64)
     iters = np.zeros(B, dtype=np.int64)
     lowest_pass = np.zeros(B, dtype=np.int64)
+    final_flips = np.zeros(B, dtype=np.int64)
     final_bits = np.zeros((B, K), dtype=np.uint8)
 
     matrix = _column_matrix(tables)
@@ -473,7 +624,7 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
     constant = np.int64(tables.constant)
 
     # jobs still running, as indices into the batch
-    rows = np.flatnonzero(ch.any(axis=1))
+    rows = np.flatnonzero(ch.any(axis=1)) if zero_rule else np.arange(B)
     core = BatchCore(ch[rows], tables.frozen, tables.n_log, settings.scale)
     stable = np.zeros(len(rows), dtype=np.int64)
     oscillation = np.zeros(len(rows), dtype=np.int64)
@@ -531,6 +682,7 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
         cls[done] = decided[ending]
         iters[done] = t
         lowest_pass[done] = lowest[ending]
+        final_flips[done] = min_flips[ending]
         final_bits[done] = bits[ending]
 
         going = ~ending
@@ -561,4 +713,43 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, **overrides):
     payload[~found] = 0
     return BpBatchResult(cls=cls, iters=iters, found=found,
                          rnti_idx=np.where(found, rnti_idx, 0), payload=payload,
-                         internal_error=internal)
+                         internal_error=internal, min_flips=final_flips)
+
+
+def bp_decode_batch(llr6, tables, rntis=(), settings=None, start_attempt=0, **overrides):
+    """BP pass of many jobs of one code; llr6 has shape (jobs, N). No trace.
+
+    The list mode runs every attempt on the jobs whose previous attempt missed
+    and passed the gate. ``extra``, ``total_iters`` and ``attempts`` give the
+    attempts that ran; the other fields describe each job's last attempt.
+    """
+    settings = replace(settings or BpSettings(), **overrides)
+    _validate(settings)
+    if not 0 <= start_attempt <= settings.bp_list:
+        raise ValueError(f"start attempt {start_attempt} outside 0..{settings.bp_list}")
+    targets = np.array(_targets(tables, list(rntis)), dtype=np.int64)
+    llr6 = np.asarray(llr6, dtype=np.int64)
+    B = llr6.shape[0]
+
+    ch = bp_shift(attempt_input(llr6, tables, settings, start_attempt), settings.shift)
+    result = _batch_pass(ch, tables, targets, rntis, settings, zero_rule=start_attempt == 0)
+    result.extra = np.full(B, start_attempt, dtype=np.int64)
+    result.total_iters = result.iters.copy()
+    everyone = np.arange(B)
+    result.attempts = [(start_attempt, everyone, result.cls.copy(), result.iters.copy(),
+                        result.min_flips.copy())]
+
+    going = everyone[_gate_array(settings, result.cls, result.min_flips)]
+    for attempt in range(start_attempt + 1, settings.bp_list + 1):
+        if len(going) == 0:
+            break
+        ch = bp_shift(attempt_input(llr6[going], tables, settings, attempt), settings.shift)
+        step = _batch_pass(ch, tables, targets, rntis, settings, zero_rule=False)
+        result.attempts.append((attempt, going, step.cls, step.iters, step.min_flips))
+        result.extra[going] = attempt
+        result.total_iters[going] += step.iters
+        result.internal_error[going] |= step.internal_error
+        for name in ("cls", "iters", "found", "rnti_idx", "payload", "min_flips"):
+            getattr(result, name)[going] = getattr(step, name)
+        going = going[_gate_array(settings, step.cls, step.min_flips)]
+    return result
