@@ -55,6 +55,7 @@ rtl/bp/tmg_bp_core_gather.v
 rtl/bp/tmg_bp_core_seq.v
 rtl/bp/tmg_bp_core.v
 rtl/bp/tmg_bp_tables.v
+rtl/bp/tmg_bp_perturb.v
 rtl/bp/tmg_bp_load.v
 rtl/bp/tmg_bp_popcount.v
 rtl/bp/tmg_bp_crc.v

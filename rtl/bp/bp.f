@@ -9,6 +9,8 @@ rtl/bp/tmg_bp_core_gather.v
 rtl/bp/tmg_bp_core_seq.v
 rtl/bp/tmg_bp_core.v
 rtl/bp/tmg_bp_tables.v
+rtl/codecon/tmg_subblock_rom.v
+rtl/bp/tmg_bp_perturb.v
 rtl/bp/tmg_bp_load.v
 rtl/bp/tmg_bp_popcount.v
 rtl/bp/tmg_bp_crc.v

@@ -17,17 +17,25 @@ module tmg_bp (
     job_slot,
     job_log2n,
     job_k,
+    job_e,
     job_type,
     job_rnti_cnt,
     job_rnti,
     job_term,
     job_iter_cap,
     job_scale,
+    job_list,
+    job_attempt,
     cfg_shift,
     cfg_stable,
     cfg_osc,
     cfg_noprog,
     cfg_wdog,
+    cfg_amp,
+    cfg_seed,
+    cfg_gate_flips,
+    cfg_gate_conv,
+    cfg_gate_osc,
     ld_req_valid,
     ld_req_ready,
     ld_req_slot,
@@ -44,6 +52,7 @@ module tmg_bp (
     res_iters,
     res_class,
     res_payload,
+    res_extra,
     abort_pulse,
     internal_err_pulse,
     wdog_pulse,
@@ -54,7 +63,8 @@ module tmg_bp (
     trace_x,
     trace_flips,
     trace_g_pass,
-    trace_crc_pass
+    trace_crc_pass,
+    trace_attempt
 );
 
   `include "tmg_defs.vh"
@@ -80,17 +90,25 @@ module tmg_bp (
   input wire [SLOT_W-1:0] job_slot;
   input wire [LOG2N_W-1:0] job_log2n;
   input wire [K_W-1:0] job_k;
+  input wire [E_W-1:0] job_e;
   input wire [3:0] job_type;
   input wire [2:0] job_rnti_cnt;
   input wire [4*RNTI_W-1:0] job_rnti;
   input wire [1:0] job_term;
   input wire [BP_ITER_W-1:0] job_iter_cap;
   input wire [BP_SCALE_W-1:0] job_scale;
+  input wire [BP_LIST_W-1:0] job_list;
+  input wire [BP_LIST_W-1:0] job_attempt;
   input wire [1:0] cfg_shift;
   input wire [BP_THRESH_W-1:0] cfg_stable;
   input wire [BP_THRESH_W-1:0] cfg_osc;
   input wire [BP_THRESH_W-1:0] cfg_noprog;
   input wire [WDOG_W-1:0] cfg_wdog;
+  input wire [BP_AMP_W-1:0] cfg_amp;
+  input wire [BP_SEED_W-1:0] cfg_seed;
+  input wire [BP_FLIPS_W-1:0] cfg_gate_flips;
+  input wire cfg_gate_conv;
+  input wire cfg_gate_osc;
 
   // Store loader
   output wire ld_req_valid;
@@ -111,6 +129,7 @@ module tmg_bp (
   output wire [BP_ITER_W-1:0] res_iters;
   output wire [BP_CLASS_W-1:0] res_class;
   output wire [PAYLOAD_W-1:0] res_payload;
+  output wire [BP_LIST_W-1:0] res_extra;
 
   input wire abort_pulse;
   output wire internal_err_pulse;
@@ -125,6 +144,7 @@ module tmg_bp (
   output wire [BP_FLIPS_W-1:0] trace_flips;
   output wire trace_g_pass;
   output wire [RNTI_MAX-1:0] trace_crc_pass;
+  output wire [BP_LIST_W-1:0] trace_attempt;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_LOAD = 3'd1;
@@ -132,6 +152,7 @@ module tmg_bp (
   localparam [2:0] STATE_FINAL = 3'd3;
   localparam [2:0] STATE_DRAIN = 3'd4;
   localparam [2:0] STATE_RESULT = 3'd5;
+  localparam [2:0] STATE_NEXT = 3'd6;
 
   // ===========================================================================
   // Job settings
@@ -152,7 +173,15 @@ module tmg_bp (
   reg  [BP_THRESH_W-1:0] osc_reg;
   reg  [BP_THRESH_W-1:0] noprog_reg;
   reg  [     WDOG_W-1:0] wdog_limit_reg;
+  reg  [        E_W-1:0] e_reg;
+  reg  [  BP_LIST_W-1:0] list_reg;
+  reg  [   BP_AMP_W-1:0] amp_reg;
+  reg  [  BP_SEED_W-1:0] seed_reg;
+  reg  [ BP_FLIPS_W-1:0] gate_flips_reg;
+  reg                    gate_conv_reg;
+  reg                    gate_osc_reg;
   wire                   accept;
+  wire                   restart;
   wire                   core_busy;
 
   assign job_ready = rst_n && (state_reg == STATE_IDLE) && !core_busy;
@@ -174,6 +203,29 @@ module tmg_bp (
       osc_reg        <= cfg_osc;
       noprog_reg     <= cfg_noprog;
       wdog_limit_reg <= cfg_wdog;
+      e_reg          <= job_e;
+      list_reg       <= job_list;
+      amp_reg        <= cfg_amp;
+      seed_reg       <= cfg_seed;
+      gate_flips_reg <= cfg_gate_flips;
+      gate_conv_reg  <= cfg_gate_conv;
+      gate_osc_reg   <= cfg_gate_osc;
+    end
+  end
+
+  // ===========================================================================
+  // Attempt
+  // ===========================================================================
+  // A job offered on a retry starts at the attempt whose reload failed
+  reg [BP_LIST_W-1:0] attempt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      attempt_reg <= {BP_LIST_W{1'b0}};
+    end else if (accept) begin
+      attempt_reg <= job_attempt;
+    end else if (restart) begin
+      attempt_reg <= attempt_reg + 1'b1;
     end
   end
 
@@ -219,11 +271,16 @@ module tmg_bp (
   tmg_bp_load u_load (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (accept),
+      .start               (accept || restart),
       .active              (state_reg == STATE_LOAD),
       .slot                (slot_reg),
       .log2n               (log2n_reg),
+      .k                   (k_reg),
+      .e                   (e_reg),
       .shift               (shift_reg),
+      .attempt             (attempt_reg),
+      .seed                (seed_reg),
+      .amp                 (amp_reg),
       .ld_req_valid        (ld_req_valid),
       .ld_req_ready        (ld_req_ready),
       .ld_req_slot         (ld_req_slot),
@@ -240,7 +297,7 @@ module tmg_bp (
       .quiet               (load_quiet)
   );
 
-  // The load ends once per job, so its level is taken as a one-cycle event
+  // The load ends once per attempt, so its level is taken as a one-cycle event
   always @(posedge clk) begin
     if (!rst_n) begin
       load_finished_reg <= 1'b0;
@@ -296,6 +353,7 @@ module tmg_bp (
   wire                  decide;
   wire [BP_CLASS_W-1:0] decide_class;
   wire [           1:0] decide_rnti_idx;
+  wire [BP_FLIPS_W-1:0] fewest;
 
   tmg_bp_check u_check (
       .clk         (clk),
@@ -351,7 +409,8 @@ module tmg_bp (
       .traced         (traced),
       .decide         (decide),
       .decide_class   (decide_class),
-      .decide_rnti_idx(decide_rnti_idx)
+      .decide_rnti_idx(decide_rnti_idx),
+      .fewest         (fewest)
   );
 
   // ===========================================================================
@@ -392,12 +451,29 @@ module tmg_bp (
   assign expired = watched && (wdog_count_reg == wdog_limit_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || accept) begin
+    if (!rst_n || accept || restart) begin
       wdog_count_reg <= {WDOG_W{1'b0}};
     end else if (watched && !expired) begin
       wdog_count_reg <= wdog_count_reg + 1'b1;
     end
   end
+
+  // ===========================================================================
+  // Gate of another attempt
+  // ===========================================================================
+  reg  gate_class;
+  wire gate_open;
+
+  always @(*) begin
+    case (decide_class)
+      BPC_CONVERGED:   gate_class = gate_conv_reg;
+      BPC_OSCILLATION: gate_class = gate_osc_reg;
+      BPC_UNCONVERGED: gate_class = (fewest <= gate_flips_reg);
+      default:         gate_class = 1'b0;
+    endcase
+  end
+
+  assign gate_open = (attempt_reg < list_reg) && gate_class;
 
   // ===========================================================================
   // Job sequence
@@ -417,13 +493,22 @@ module tmg_bp (
   reg  [BP_CLASS_W-1:0] end_class;
   reg                   end_now;
   reg                   expire_now;
+  wire                  first_attempt;
   wire                  run_ends;
+  wire                  run_retries;
+  wire                  final_retries;
   wire                  quiet;
 
   assign aborting = abort_pulse && (state_reg != STATE_IDLE) && (state_reg != STATE_RESULT);
-  assign run_ends = decide && (decide_class != BPC_RESOLVED);
+  assign first_attempt = (attempt_reg == {BP_LIST_W{1'b0}});
+  assign run_ends = decide && (decide_class != BPC_RESOLVED) && !gate_open;
+  assign run_retries = decide && (decide_class != BPC_RESOLVED) && gate_open;
+  // A final-check mismatch reports a converged miss, so the converged rule
+  // also decides whether it takes another attempt.
+  assign final_retries = final_done && !final_found && gate_conv_reg && (attempt_reg < list_reg);
   assign running = (state_reg == STATE_RUN) && !aborting && !expired;
   assign quiet = load_quiet && final_idle && !core_busy && !core_stop_reg && !check_busy;
+  assign restart = (state_reg == STATE_NEXT) && quiet && !aborting;
 
   always @(*) begin
     end_now    = 1'b0;
@@ -436,7 +521,7 @@ module tmg_bp (
     end else if ((state_reg == STATE_LOAD) && load_error && load_quiet) begin
       end_now    = 1'b1;
       end_status = ST_ERR_ECC;
-    end else if ((state_reg == STATE_LOAD) && load_done && load_all_zero) begin
+    end else if ((state_reg == STATE_LOAD) && load_done && load_all_zero && first_attempt) begin
       end_now = 1'b1;
     end else if ((state_reg == STATE_RUN) && run_ends) begin
       end_now   = 1'b1;
@@ -457,8 +542,8 @@ module tmg_bp (
       internal_err_reg <= 1'b0;
       wdog_pulse_reg   <= 1'b0;
     end else begin
-      start_reg        <= accept;
-      core_start_reg   <= (state_reg == STATE_LOAD) && load_done && !load_all_zero && !end_now;
+      start_reg        <= accept || restart;
+      core_start_reg   <= (state_reg == STATE_LOAD) && load_done && !end_now;
       core_stop_reg    <= (state_reg == STATE_RUN) && (end_now || decide);
       internal_err_reg <= (state_reg == STATE_FINAL) && final_done && !final_found && !aborting;
       wdog_pulse_reg   <= expire_now;
@@ -478,13 +563,26 @@ module tmg_bp (
         STATE_RUN: begin
           if (end_now) begin
             state_reg <= STATE_DRAIN;
+          end else if (run_retries) begin
+            state_reg <= STATE_NEXT;
           end else if (decide) begin
             state_reg <= STATE_FINAL;
           end
         end
         STATE_FINAL: begin
-          if (aborting || final_done) begin
+          if (aborting) begin
             state_reg <= STATE_DRAIN;
+          end else if (final_retries) begin
+            state_reg <= STATE_NEXT;
+          end else if (final_done) begin
+            state_reg <= STATE_DRAIN;
+          end
+        end
+        STATE_NEXT: begin
+          if (aborting) begin
+            state_reg <= STATE_DRAIN;
+          end else if (restart) begin
+            state_reg <= STATE_LOAD;
           end
         end
         STATE_DRAIN: begin
@@ -538,6 +636,8 @@ module tmg_bp (
   assign res_payload        = {{(PAYLOAD_W - A_MAX) {1'b0}}, payload_reg};
   assign internal_err_pulse = internal_err_reg;
   assign wdog_pulse         = wdog_pulse_reg;
+  assign res_extra          = attempt_reg;
+  assign trace_attempt      = attempt_reg;
 
 endmodule
 

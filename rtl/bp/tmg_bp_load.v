@@ -10,7 +10,12 @@ module tmg_bp_load (
     active,
     slot,
     log2n,
+    k,
+    e,
     shift,
+    attempt,
+    seed,
+    amp,
     ld_req_valid,
     ld_req_ready,
     ld_req_slot,
@@ -31,13 +36,19 @@ module tmg_bp_load (
 
   input wire clk;
   input wire rst_n;
-  // a job is accepted, its fields are valid from the next cycle
+  // a job or an attempt begins, its fields are valid from the next cycle
   input wire start;
   // rows are requested only while the engine is loading
   input wire active;
   input wire [SLOT_W-1:0] slot;
   input wire [LOG2N_W-1:0] log2n;
+  input wire [K_W-1:0] k;
+  input wire [E_W-1:0] e;
   input wire [1:0] shift;
+  // perturbation of an extra attempt
+  input wire [BP_LIST_W-1:0] attempt;
+  input wire [BP_SEED_W-1:0] seed;
+  input wire [BP_AMP_W-1:0] amp;
   // store loader
   output wire ld_req_valid;
   input wire ld_req_ready;
@@ -68,6 +79,10 @@ module tmg_bp_load (
   wire [       ROW_W:0] rows;
   wire [ROW_DATA_W-1:0] shifted;
   wire [  ROW_LLRS-1:0] lane_nonzero;
+  wire                  perturbed_valid;
+  wire [     ROW_W-1:0] perturbed_row;
+  wire [ROW_DATA_W-1:0] perturbed_data;
+  wire                  perturb_busy;
 
   // ===========================================================================
   // Row requests
@@ -91,7 +106,7 @@ module tmg_bp_load (
       write_valid_reg    <= 1'b0;
     end else begin
       request_held_reg <= ld_req_valid && !ld_req_ready;
-      write_valid_reg  <= ld_rsp_valid && active;
+      write_valid_reg  <= perturbed_valid;
       if (ld_req_valid && ld_req_ready) begin
         request_count_reg <= request_count_reg + 1'b1;
       end
@@ -100,15 +115,37 @@ module tmg_bp_load (
         if (ld_rsp_uncorrectable && active) begin
           uncorrectable_reg <= 1'b1;
         end
-        if (active && (|lane_nonzero)) begin
-          nonzero_reg <= 1'b1;
-        end
+      end
+      if (perturbed_valid && (|lane_nonzero)) begin
+        nonzero_reg <= 1'b1;
       end
       if (write_valid_reg) begin
         write_count_reg <= write_count_reg + 1'b1;
       end
     end
   end
+
+  // ===========================================================================
+  // Perturbation
+  // ===========================================================================
+  tmg_bp_perturb u_perturb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .log2n    (log2n),
+      .k        (k),
+      .e        (e),
+      .attempt  (attempt),
+      .seed     (seed),
+      .amp      (amp),
+      .in_valid (ld_rsp_valid && active),
+      .in_row   (response_count_reg[ROW_W-1:0]),
+      .in_data  (ld_rsp_data),
+      .out_valid(perturbed_valid),
+      .out_row  (perturbed_row),
+      .out_data (perturbed_data),
+      .busy     (perturb_busy)
+  );
 
   // ===========================================================================
   // Input shift, symmetric rounding on the magnitude
@@ -124,7 +161,7 @@ module tmg_bp_load (
       wire [  CH_LLR_W:0] scaled;
       wire [CH_LLR_W-1:0] negated;
 
-      assign value = ld_rsp_data[lane*CH_LLR_W+:CH_LLR_W];
+      assign value = perturbed_data[lane*CH_LLR_W+:CH_LLR_W];
       assign negative = value[CH_LLR_W-1];
       assign magnitude = negative ? ({1'b0, ~value} + 1'b1) : {1'b0, value};
       assign rounding = (shift == 2'd0) ? {(CH_LLR_W + 1) {1'b0}} :
@@ -137,8 +174,8 @@ module tmg_bp_load (
   endgenerate
 
   always @(posedge clk) begin
-    if (ld_rsp_valid) begin
-      write_row_reg  <= response_count_reg[ROW_W-1:0];
+    if (perturbed_valid) begin
+      write_row_reg  <= perturbed_row;
       write_data_reg <= shifted;
     end
   end
@@ -152,7 +189,8 @@ module tmg_bp_load (
   assign done = (write_count_reg == rows) && !uncorrectable_reg && !write_valid_reg;
   assign all_zero = !nonzero_reg;
   assign uncorrectable = uncorrectable_reg;
-  assign quiet = (response_count_reg == request_count_reg) && !request_held_reg;
+  assign quiet = (response_count_reg == request_count_reg) && !request_held_reg &&
+      !perturb_busy && !write_valid_reg;
 
 endmodule
 

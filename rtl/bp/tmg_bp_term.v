@@ -27,7 +27,8 @@ module tmg_bp_term (
     traced,
     decide,
     decide_class,
-    decide_rnti_idx
+    decide_rnti_idx,
+    fewest
 );
 
   `include "tmg_defs.vh"
@@ -64,6 +65,8 @@ module tmg_bp_term (
   output wire decide;
   output wire [BP_CLASS_W-1:0] decide_class;
   output wire [1:0] decide_rnti_idx;
+  // smallest flip count of the pass, for the gate of another attempt
+  output wire [BP_FLIPS_W-1:0] fewest;
 
   reg  [BP_THRESH_W-1:0] stable_reg;
   reg  [BP_THRESH_W-1:0] osc_reg;
@@ -192,6 +195,7 @@ module tmg_bp_term (
   assign decide          = decide_reg;
   assign decide_class    = decide_class_reg;
   assign decide_rnti_idx = decide_rnti_idx_reg;
+  assign fewest          = fewest_reg;
 
 endmodule
 
