@@ -13,8 +13,16 @@ module tmg_bp_chk #(
     input logic               tbl_valid,
     input logic               job_valid,
     input logic               job_ready,
-    input logic [      141:0] job_fields,
+    input logic [      192:0] job_fields,
     input logic [        5:0] job_iter_cap,
+    input logic [        3:0] job_log2n,
+    input logic [       10:0] job_k,
+    input logic [       13:0] job_e,
+    input logic [        1:0] job_list,
+    input logic [        1:0] job_attempt,
+    input logic [        9:0] cfg_gate_flips,
+    input logic               cfg_gate_conv,
+    input logic               cfg_gate_osc,
     input logic               ld_req_valid,
     input logic               ld_req_ready,
     input logic [        7:0] ld_req_fields,
@@ -27,6 +35,7 @@ module tmg_bp_chk #(
     input logic [        5:0] res_iters,
     input logic [        2:0] res_class,
     input logic [PAYLOAD-1:0] res_payload,
+    input logic [        1:0] res_extra,
     input logic               abort_pulse,
     input logic               internal_err_pulse,
     input logic               wdog_pulse,
@@ -36,6 +45,7 @@ module tmg_bp_chk #(
     input logic [        9:0] trace_flips,
     input logic               trace_g_pass,
     input logic [        3:0] trace_crc_pass,
+    input logic [        1:0] trace_attempt,
     // internal state
     input logic [        5:0] request_count,
     input logic [        5:0] response_count,
@@ -43,7 +53,15 @@ module tmg_bp_chk #(
     input logic [        3:0] chunks,
     input logic               core_busy,
     input logic               decide,
-    input logic [        2:0] decide_class
+    input logic [        2:0] decide_class,
+    input logic [        9:0] fewest,
+    input logic [        1:0] attempt,
+    input logic               restart,
+    input logic [       19:0] wdog_count,
+    input logic               perturb_valid,
+    input logic [        4:0] perturb_row,
+    input logic [       95:0] perturb_in,
+    input logic [       95:0] perturb_out
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -56,6 +74,7 @@ module tmg_bp_chk #(
   localparam logic [2:0] BPC_NOT_RUN = 3'd0;
   localparam logic [2:0] BPC_RESOLVED = 3'd1;
   localparam logic [2:0] BPC_CONVERGED = 3'd2;
+  localparam logic [2:0] BPC_OSCILLATION = 3'd3;
   localparam logic [2:0] BPC_UNCONVERGED = 3'd4;
   localparam logic [2:0] BPC_WATCHDOG = 3'd5;
 
@@ -115,7 +134,8 @@ module tmg_bp_chk #(
       end else if (res_accept) begin
         open_job <= 1'b0;
       end
-      if (trace_valid) beats <= beats + 1'b1;
+      if (job_accept || restart) beats <= '0;
+      else if (trace_valid) beats <= beats + 1'b1;
     end
   end
 
@@ -248,5 +268,149 @@ module tmg_bp_chk #(
 
   c_unconverged :
   cover property (@(posedge clk) res_valid && (res_class == BPC_UNCONVERGED));
+
+  // ===========================================================================
+  // Attempt loop
+  // ===========================================================================
+  logic [1:0] list_held;
+  logic [1:0] attempts_seen;
+  logic [9:0] flips_limit;
+  logic       conv_on;
+  logic       osc_on;
+  logic       gated_miss;
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      list_held     <= job_list;
+      attempts_seen <= job_attempt;
+      flips_limit   <= cfg_gate_flips;
+      conv_on       <= cfg_gate_conv;
+      osc_on        <= cfg_gate_osc;
+    end else if (restart) begin
+      attempts_seen <= attempts_seen + 1'b1;
+    end
+  end
+
+  // The gate is rebuilt here from the settings taken at acceptance
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_accept || restart) begin
+      gated_miss <= 1'b0;
+    end else if (decide) begin
+      gated_miss <= (attempt < list_held) &&
+          (((decide_class == BPC_CONVERGED) && conv_on) ||
+           ((decide_class == BPC_OSCILLATION) && osc_on) ||
+           ((decide_class == BPC_UNCONVERGED) && (fewest <= flips_limit)));
+    end else if (internal_err_pulse) begin
+      gated_miss <= (attempt < list_held) && conv_on;
+    end
+  end
+
+  a_attempt_offer :
+  assert property (@(posedge clk) job_valid |-> (job_attempt <= job_list))
+  else $error("job offered at attempt %0d with %0d allowed", $sampled(job_attempt),
+              $sampled(job_list));
+
+  a_attempt_within_list :
+  assert property (@(posedge clk) open_job && !job_accept |-> (attempt <= list_held) &&
+                   (attempt == attempts_seen))
+  else $error("attempt %0d with %0d allowed, %0d counted", $sampled(attempt),
+              $sampled(list_held), $sampled(attempts_seen));
+
+  a_attempt_gated :
+  assert property (@(posedge clk) restart |-> open_job && gated_miss)
+  else $error("attempt %0d started without a gated miss", $sampled(attempt) + 1);
+
+  a_watchdog_restarts :
+  assert property (@(posedge clk) restart |=> (wdog_count == '0))
+  else $error("watchdog count not cleared at the reload");
+
+  a_extra_count :
+  assert property (@(posedge clk) res_valid |-> (res_extra == attempts_seen))
+  else $error("result reports %0d extra attempts after %0d", $sampled(res_extra),
+              $sampled(attempts_seen));
+
+  a_trace_attempt :
+  assert property (@(posedge clk) trace_valid |-> (trace_attempt == attempts_seen))
+  else $error("trace beat of attempt %0d during attempt %0d", $sampled(trace_attempt),
+              $sampled(attempts_seen));
+
+  a_all_zero_first :
+  assert property (@(posedge clk) res_valid && (res_status == ST_NOT_FOUND) &&
+                   (res_class == BPC_NOT_RUN) |-> (res_extra == '0))
+  else $error("all-zero miss in extra attempt %0d", $sampled(res_extra));
+
+  c_extra_attempt :
+  cover property (@(posedge clk) restart);
+
+  c_last_attempt :
+  cover property (@(posedge clk) res_valid && (res_extra == 2'd3));
+
+  c_reload_error :
+  cover property (@(posedge clk) res_valid && (res_status == ST_ERR_ECC) && (res_extra != '0));
+
+  // ===========================================================================
+  // Fixed positions
+  // ===========================================================================
+  // The pattern is the forward one of the standard, searched here, so the
+  // engine's inverse table is checked against it.
+  localparam logic [4:0] PATTERN[32] = '{
+      5'd0, 5'd1, 5'd2, 5'd4, 5'd3, 5'd5, 5'd6, 5'd7, 5'd8, 5'd16, 5'd9, 5'd17, 5'd10, 5'd18,
+      5'd11, 5'd19, 5'd12, 5'd20, 5'd13, 5'd21, 5'd14, 5'd22, 5'd15, 5'd23, 5'd24, 5'd25,
+      5'd26, 5'd28, 5'd27, 5'd29, 5'd30, 5'd31
+  };
+
+  logic [ 3:0] log2n_held;
+  logic [10:0] k_held;
+  logic [13:0] e_held;
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      log2n_held <= job_log2n;
+      k_held     <= job_k;
+      e_held     <= job_e;
+    end
+  end
+
+  function automatic logic fixed_position(input int position, input int log2n, input int k,
+                                          input int e);
+    int length;
+    int block_size;
+    int block;
+    int index;
+    length     = 1 << log2n;
+    block_size = length / 32;
+    block      = position / block_size;
+    index      = 0;
+    for (int p = 0; p < 32; p++) if (PATTERN[p] == block) index = p * block_size;
+    index = index + position % block_size;
+    if (e >= length) return 1'b0;
+    if (16 * k <= 7 * e) return index < length - e;
+    return index >= e;
+  endfunction
+
+  logic [15:0] keep_lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < 16; lane++) begin
+      keep_lanes[lane] = (attempt == '0) ||
+          fixed_position(16 * perturb_row + lane, log2n_held, k_held, e_held);
+    end
+  end
+
+  logic [95:0] keep_bits;
+
+  always_comb begin
+    for (int lane = 0; lane < 16; lane++) keep_bits[lane*6+:6] = {6{keep_lanes[lane]}};
+  end
+
+  a_fixed_kept :
+  assert property (@(posedge clk) perturb_valid |=>
+                   (((perturb_out ^ $past(perturb_in)) & $past(keep_bits)) == '0))
+  else $error("row %0d: a punctured or shortened LLR, or one of attempt 0, was changed",
+              $past(perturb_row));
+
+  c_fixed_row :
+  cover property (@(posedge clk) perturb_valid && (attempt != '0) && (keep_lanes != '0) &&
+                  (keep_lanes != '1));
 
 endmodule
