@@ -32,6 +32,7 @@ module tmg_bp_perturb (
   localparam integer PRODUCT_W = 4 + BP_AMP_W;
   localparam integer SUM_W = CH_LLR_W + 1;
   localparam integer STAGES = 5;
+  localparam [PRODUCT_W-1:0] ROUNDING = 8;
 
   localparam signed [SUM_W-1:0] SUM_MAX = 31;
   localparam [CH_LLR_W-1:0] LLR_MAX = 6'd31;
@@ -69,9 +70,9 @@ module tmg_bp_perturb (
   reg  [        1:0] fixed_mode_reg;
   reg  [INDEX_W-1:0] fixed_bound_reg;
   reg                settle_reg;
-  wire [   E_W+3:0] seven_e;
-  wire [   E_W+3:0] sixteen_k;
-  wire [INDEX_W:0] length;
+  wire [    E_W+3:0] seven_e;
+  wire [    E_W+3:0] sixteen_k;
+  wire [  INDEX_W:0] length;
 
   assign length = {{INDEX_W{1'b0}}, 1'b1} << log2n;
   assign seven_e = ({4'd0, e} << 3) - {4'd0, e};
@@ -226,26 +227,26 @@ module tmg_bp_perturb (
       end
 
       // Stage 4: triangular value, scaled by the amplitude
-      wire [        3:0] uniform_1;
-      wire [        3:0] uniform_2;
-      wire [  TRI_W-1:0] triangle;
-      wire               negative;
-      wire [        3:0] magnitude;
+      wire [          3:0] uniform_1;
+      wire [          3:0] uniform_2;
+      wire [    TRI_W-1:0] triangle;
+      wire                 negative;
+      wire [          3:0] magnitude;
       wire [PRODUCT_W-1:0] product;
       // The low four bits are the rounded-off fraction
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PRODUCT_W-1:0] rounded;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg  [    CH_LLR_W-2:0] offset_reg;
+      reg  [ CH_LLR_W-2:0] offset_reg;
       reg                  negative_reg;
 
       assign uniform_1 = word_3_reg[3:0] ^ word_3_reg[11:8];
       assign uniform_2 = word_3_reg[7:4] ^ word_3_reg[15:12];
-      assign triangle = {2'd0, uniform_1} + {2'd0, uniform_2} - 6'd15;
-      assign negative = triangle[TRI_W-1];
+      assign triangle  = {2'd0, uniform_1} + {2'd0, uniform_2} - 6'd15;
+      assign negative  = triangle[TRI_W-1];
       assign magnitude = negative ? (4'd0 - triangle[3:0]) : triangle[3:0];
-      assign product = magnitude * amp;
-      assign rounded = product + 9'd8;
+      assign product   = magnitude * amp;
+      assign rounded   = product + ROUNDING;
 
       always @(posedge clk) begin
         offset_reg   <= rounded[PRODUCT_W-1:4];
@@ -261,8 +262,11 @@ module tmg_bp_perturb (
       assign sum = negative_reg ?
           ({value[CH_LLR_W-1], value} - {2'd0, offset_reg}) :
           ({value[CH_LLR_W-1], value} + {2'd0, offset_reg});
-      assign saturated = ($signed(sum) > SUM_MAX) ? LLR_MAX :
-          ($signed(sum) < -SUM_MAX) ? LLR_MIN : sum[CH_LLR_W-1:0];
+      assign saturated = ($signed(
+          sum
+      ) > SUM_MAX) ? LLR_MAX : ($signed(
+          sum
+      ) < -SUM_MAX) ? LLR_MIN : sum[CH_LLR_W-1:0];
 
       always @(posedge clk) begin
         data_5_reg[lane*CH_LLR_W+:CH_LLR_W] <=
