@@ -70,6 +70,7 @@ class BpJob:
     name: str = ""
     result: dict = field(default_factory=dict)
     beats: list = field(default_factory=list)
+    first_attempt: int = 0
     accept_cycle: int = None
     first_valid_cycle: int = None
 
@@ -80,16 +81,18 @@ class BpJob:
     def prepare(self):
         self.tables = codecon.build_tables(self.job_type, self.log2n, self.K, self.E)
         rntis = self.rntis if self.job_type == JOB_DCI else ()
-        self.expected = bp.bp_decode(self.llr6, self.tables, rntis, settings=self.settings)
+        self.expected = bp.bp_decode(self.llr6, self.tables, rntis, settings=self.settings,
+                                     start_attempt=self.first_attempt)
         if self.rnti_cnt is None:
             self.rnti_cnt = len(self.rntis) if self.job_type == JOB_DCI else 0
         return self
 
-    def again(self, settings=None, name=None):
-        """The same LLRs and code as a new job, optionally with other settings."""
+    def again(self, settings=None, name=None, first_attempt=0):
+        """The same LLRs and code as a new job, optionally with other settings
+        or a first attempt other than 0."""
         job = BpJob(self.job_type, self.log2n, self.K, self.E, list(self.rntis), self.llr6,
                     settings or self.settings, slot=self.slot, rnti_cnt=self.rnti_cnt,
-                    name=name or self.name)
+                    name=name or self.name, first_attempt=first_attempt)
         return job.prepare()
 
 
@@ -178,6 +181,8 @@ class BpBench:
         self.cycle = 0
         self.slots = {}
         self.uncorrectable = set()
+        self.bad_reads = {}
+        self.read_counts = {}
         self.corrected = set()
         self.responses = deque()
         self.current = None
@@ -195,7 +200,9 @@ class BpBench:
                        dut.job_iter_cap, dut.job_scale, dut.cfg_shift, dut.cfg_stable,
                        dut.cfg_osc, dut.cfg_noprog, dut.ld_req_ready, dut.ld_rsp_valid,
                        dut.ld_rsp_data, dut.ld_rsp_corrected, dut.ld_rsp_uncorrectable,
-                       dut.res_ready, dut.abort_pulse):
+                       dut.res_ready, dut.abort_pulse, dut.job_e, dut.job_list,
+                       dut.job_attempt, dut.cfg_amp, dut.cfg_seed, dut.cfg_gate_flips,
+                       dut.cfg_gate_conv, dut.cfg_gate_osc):
             signal.value = 0
         dut.job_log2n.value = 5
         dut.cfg_wdog.value = 0xFFFFF
@@ -233,7 +240,10 @@ class BpBench:
                 self.responses.popleft()
                 _, slot, row = due
                 data = self.slots[slot][row]
-                bad = (slot, row) in self.uncorrectable
+                reads = self.read_counts.get((slot, row), 0)
+                self.read_counts[(slot, row)] = reads + 1
+                bad = ((slot, row) in self.uncorrectable or
+                       reads in self.bad_reads.get((slot, row), ()))
                 if bad:
                     # An uncorrectable row arrives with wrong data
                     data ^= int(self.rng.integers(1, 1 << 62))
@@ -251,6 +261,11 @@ class BpBench:
                 row = to_int(dut.ld_req_row)
                 self.responses.append((self.cycle + STORE_RD_LATENCY, slot, row))
             self.cycle += 1
+
+    def fail_reads(self, slot, row, reads):
+        """Makes the given reads of a row uncorrectable (0 is the next read)."""
+        self.read_counts[(slot, row)] = 0
+        self.bad_reads[(slot, row)] = set(reads)
 
     # tables ----------------------------------------------------------------
     def pack_lanes(self, entries):
@@ -303,6 +318,12 @@ class BpBench:
         dut.cfg_osc.value = settings.osc
         dut.cfg_noprog.value = settings.noprog
         dut.cfg_wdog.value = wdog
+        dut.job_list.value = settings.bp_list
+        dut.cfg_amp.value = settings.amp
+        dut.cfg_seed.value = settings.seed
+        dut.cfg_gate_flips.value = settings.gate_flips
+        dut.cfg_gate_conv.value = settings.gate_conv
+        dut.cfg_gate_osc.value = settings.gate_osc
 
     def _scramble_settings(self):
         """Register values change after acceptance; the job must not see them."""
@@ -312,6 +333,11 @@ class BpBench:
         dut.cfg_osc.value = int(self.rng.integers(0, 64))
         dut.cfg_noprog.value = int(self.rng.integers(0, 64))
         dut.cfg_wdog.value = int(self.rng.integers(0, 1 << 20))
+        dut.cfg_amp.value = int(self.rng.integers(0, 32))
+        dut.cfg_seed.value = int(self.rng.integers(0, 1 << 16))
+        dut.cfg_gate_flips.value = int(self.rng.integers(0, 1 << 10))
+        dut.cfg_gate_conv.value = int(self.rng.integers(0, 2))
+        dut.cfg_gate_osc.value = int(self.rng.integers(0, 2))
 
     async def offer(self, job, wdog=0xFFFFF):
         dut = self.dut
@@ -321,6 +347,8 @@ class BpBench:
         dut.job_slot.value = job.slot
         dut.job_log2n.value = job.log2n
         dut.job_k.value = job.K
+        dut.job_e.value = job.E
+        dut.job_attempt.value = job.first_attempt
         dut.job_type.value = job.job_type
         dut.job_rnti_cnt.value = job.rnti_cnt
         word = 0
@@ -357,6 +385,7 @@ class BpBench:
             "iters": to_int(dut.res_iters),
             "class": to_int(dut.res_class),
             "payload": to_int(dut.res_payload),
+            "extra": to_int(dut.res_extra),
         }
         self.result_cycle = self.cycle
         await FallingEdge(dut.clk)
@@ -426,6 +455,7 @@ class BpBench:
                 "flips": to_int(dut.trace_flips),
                 "g_pass": to_int(dut.trace_g_pass),
                 "crc_pass": to_int(dut.trace_crc_pass),
+                "attempt": to_int(dut.trace_attempt),
                 "cycle": self.cycle,
             })
 
@@ -439,8 +469,8 @@ def crc_lanes(job):
 
 
 def expected_beat(job, it):
-    return {"t": it.t, "u": pack(it.u), "x": pack(it.x), "flips": it.flips,
-            "g_pass": int(it.g_pass), "crc_pass": it.crc_pass}
+    return {"attempt": it.attempt, "t": it.t, "u": pack(it.u), "x": pack(it.x),
+            "flips": it.flips, "g_pass": int(it.g_pass), "crc_pass": it.crc_pass}
 
 
 def check_beats(job, count=None):
@@ -457,7 +487,8 @@ def check_beats(job, count=None):
         seen["crc_pass"] &= lanes
         for key, value in want.items():
             if seen[key] != value:
-                errors.append(f"iteration {it.t} {key}: expected {value:#x}, seen {seen[key]:#x}")
+                errors.append(f"attempt {it.attempt} iteration {it.t} {key}: expected {value:#x}, "
+                              f"seen {seen[key]:#x}")
                 return errors
     return errors
 
@@ -468,7 +499,8 @@ def check_job(job, log):
     seen = job.result
     wanted = {"status": expected.status, "found": int(expected.found),
               "rnti_idx": expected.rnti_idx, "iters": expected.iters,
-              "class": expected.cls, "payload": pack(expected.payload)}
+              "class": expected.cls, "payload": pack(expected.payload),
+              "extra": expected.extra}
     errors = [f"{key}: expected {value:#x}, seen {seen.get(key, -1):#x}"
               for key, value in wanted.items() if seen.get(key) != value]
     errors += check_beats(job)
@@ -477,20 +509,29 @@ def check_job(job, log):
     return errors
 
 
-def check_cut_short(job, log, status, cls=None):
-    """A job ended early (abort, watchdog): its beats are a prefix of the
-    model's trace, as many as res_iters says, and nothing is found."""
+def check_cut_short(job, log, status, cls=None, extra=None):
+    """A job ended early (abort, watchdog, store error): its beats are a
+    prefix of the model's trace, the beats of its last attempt are as many as
+    res_iters says, it stops no later than the model, and nothing is found."""
     seen = job.result
+    expected = job.expected
     errors = []
     if seen["status"] != status:
         errors.append(f"status: expected {status:#x}, seen {seen['status']:#x}")
     if cls is not None and seen["class"] != cls:
         errors.append(f"class: expected {cls}, seen {seen['class']}")
+    if extra is not None and seen["extra"] != extra:
+        errors.append(f"extra attempts: expected {extra}, seen {seen['extra']}")
     if seen["found"] or seen["payload"] or seen["rnti_idx"]:
         errors.append(f"found, payload or RNTI index set on a cut job: {seen}")
-    if seen["iters"] > job.expected.iters:
-        errors.append(f"{seen['iters']} iterations, the model ends at {job.expected.iters}")
-    errors += check_beats(job, min(seen["iters"], job.expected.iters))
+    if seen["extra"] > expected.extra:
+        errors.append(f"attempt {seen['extra']}, the model ends at {expected.extra}")
+    elif seen["extra"] == expected.extra and seen["iters"] > expected.iters:
+        errors.append(f"{seen['iters']} iterations, the model ends at {expected.iters}")
+    last = sum(1 for beat in job.beats if beat["attempt"] == seen["extra"])
+    if last != seen["iters"]:
+        errors.append(f"{last} beats in attempt {seen['extra']}, res_iters {seen['iters']}")
+    errors += check_beats(job, min(len(job.beats), len(expected.trace)))
     if errors:
         log.error("%s: %s", job.name, "; ".join(errors[:4]))
     return errors
