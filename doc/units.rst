@@ -411,17 +411,25 @@ accepts a job.
    input  [SLOT_W-1:0]      job_slot
    input  [LOG2N_W-1:0]     job_log2n
    input  [K_W-1:0]         job_k
+   input  [E_W-1:0]         job_e            // rate-matched length
    input  [3:0]             job_type
    input  [2:0]             job_rnti_cnt
    input  [4*RNTI_W-1:0]    job_rnti
    input  [1:0]             job_term
    input  [BP_ITER_W-1:0]   job_iter_cap
    input  [BP_SCALE_W-1:0]  job_scale
+   input  [BP_LIST_W-1:0]   job_list         // BP_LIST, extra attempts allowed
+   input  [BP_LIST_W-1:0]   job_attempt      // first attempt to run, 0 or a retry's
    input  [1:0]             cfg_shift        // BP_SHIFT
    input  [5:0]             cfg_stable       // BP_STABLE
    input  [5:0]             cfg_osc          // BP_OSC
    input  [5:0]             cfg_noprog       // BP_NOPROG
    input  [19:0]            cfg_wdog         // WDOG_BP
+   input  [BP_AMP_W-1:0]    cfg_amp          // BP_AMP
+   input  [BP_SEED_W-1:0]   cfg_seed         // BP_SEED
+   input  [BP_FLIPS_W-1:0]  cfg_gate_flips   // BP_GATE.FLIPS
+   input                    cfg_gate_conv    // BP_GATE.CONV
+   input                    cfg_gate_osc     // BP_GATE.OSC
    output                   res_valid
    input                    res_ready
    output [7:0]             res_status       // ST_OK resolved, ST_NOT_FOUND miss,
@@ -431,6 +439,8 @@ accepts a job.
    output [BP_ITER_W-1:0]   res_iters
    output [BP_CLASS_W-1:0]  res_class
    output [PAYLOAD_W-1:0]   res_payload
+   output [BP_LIST_W-1:0]   res_extra        // last attempt run; with ST_ERR_ECC the
+                                             // attempt whose reload failed
    input                    abort_pulse
    output                   internal_err_pulse
    output                   wdog_pulse
@@ -443,10 +453,12 @@ accepts a job.
    output [9:0]             trace_flips
    output                   trace_g_pass
    output [3:0]             trace_crc_pass   // one bit per RNTI (bit 0 for PBCH)
+   output [BP_LIST_W-1:0]   trace_attempt    // attempt of the beat
 
 The engine returns one result per accepted job, an aborted one included. ``trace_*`` gives
-exactly one beat for each iteration from 1 to the reported ``res_iters``, in order, before
-the result; top-level builds leave it open. A miss (``ST_NOT_FOUND``) carries the class and
+exactly one beat for each iteration of every attempt, in order, before the result, with
+``trace_iter`` counting from 1 in each attempt, so the beats of the last attempt run from 1
+to the reported ``res_iters``. Top-level builds leave the trace open. A miss (``ST_NOT_FOUND``) carries the class and
 iteration count that the job's record will report when SCL decodes it. ``ST_ERR_ECC`` means
 an uncorrectable row was loaded; the scheduler retries the job from memory.
 
@@ -485,6 +497,66 @@ uncorrectable row and an all-zero input report 0 iterations. ``trace_u`` and ``t
 and past N, and ``trace_u`` is 0 at frozen positions. ``trace_crc_pass`` is the CRC test of the
 iteration's word before the rule that counts a pass only with a G-matrix pass or no flip, so a
 beat can show a pass in an iteration that goes on.
+
+11.1 List mode
+--------------
+
+A job with ``job_list`` above 0 can take up to that many extra attempts after its first
+pass (attempt 0). Each attempt is an ordinary pass with the job's iteration cap, scaling,
+termination mode and qualifying rule. Its first iteration has no previous word, so it never
+counts as unchanged. After a miss of attempt a, attempt a + 1 starts when a is below
+``job_list`` and the gate in the following table allows it. The smallest flip count is the
+one that the no-progress rule tracks in attempt a, the first iteration's count of K included.
+A final-check mismatch counts as a converged miss.
+
+==============  ==========================================================
+Class of a      Another attempt when
+==============  ==========================================================
+Converged       ``BP_GATE.CONV`` is 1
+Oscillation     ``BP_GATE.OSC`` is 1
+Unconverged     the smallest flip count of the attempt is at most ``FLIPS``
+Other           never (resolved, not run, watchdog)
+==============  ==========================================================
+
+An extra attempt stops the core, reloads the slot through loader 1 (N/16 rows, SECDED
+checked, in the store's round robin) and starts the core again, which clears every message.
+Each LLR y at codeword position i (store row r, lane l, i = 16 r + l) becomes
+sat(y + d(a, i)) to plus or minus 31 before the input shift. The perturbation d is given below
+for the seed S, with all sums modulo 2^16 and rotl the left rotation of a 16-bit word.
+
+.. code-block:: text
+
+   v0 = {5'b0, a[1:0], i[8:0]} ^ S
+   v1 = (v0 + rotl(v0, 5)) ^ 16'h9E37
+   v2 = (v1 + rotl(v1, 9)) ^ 16'h79B9
+   v3 = (v2 + rotl(v2, 3)) ^ 16'h7F4A
+   t  = (v3[3:0] ^ v3[11:8]) + (v3[7:4] ^ v3[15:12]) - 15
+   d  = sign(t) ((|t| BP_AMP + 8) >> 4)
+
+Punctured and shortened positions keep their stored values. With B = N/32, position i lies
+in sub-block b = i / B at offset i mod B, and its circular-buffer index is j = p B + i mod B,
+where P(p) = b in the sub-block interleaver pattern of the standard. For E at least N no
+position is fixed. Otherwise, when 16 K is at most 7 E, the positions with j below N - E are
+punctured, and else those with j at or above E are shortened. K is ``job_k``, and the engine
+derives the mask itself, 16 positions a cycle.
+
+The perturbation takes five pipeline stages on the load path (three hash rounds, the scaled
+triangular value and the saturating add), and attempt 0 passes through the same stages
+unchanged, so every load takes five cycles more than the rows alone. With no store stall an
+extra attempt's core starts N/16 + 13 cycles after the last trace beat of the attempt before
+it (``bp_list`` run, ``test_reload_time``). The iteration time of each attempt is unchanged.
+
+The watchdog counter restarts at each attempt's reload, and an expiry ends the job at once
+with class watchdog. The all-zero input rule applies to attempt 0 only. An uncorrectable row
+in the reload of attempt a returns ``ST_ERR_ECC`` with ``res_extra`` a and ``res_iters`` 0. A
+job offered with ``job_attempt`` a starts with the perturbed load of attempt a, without the
+all-zero rule when a is above 0. An abort in any attempt returns ``ST_ABORTED`` as it does
+for a single pass. ``res_extra`` gives the last attempt started (the extra attempts run),
+and ``res_iters`` and ``res_class`` describe that attempt. ``cfg_amp``, ``cfg_seed`` and the
+gate settings are sampled at acceptance with the other settings.
+
+11.2 Reduced build
+------------------
 
 A reduced build elaborates only with ``TMG_BP_PES`` from N/4 to N/2 of its largest decode N,
 because the schedule takes one or two passes a stage. Other counts stop elaboration on a missing

@@ -60,9 +60,14 @@ T17   Formal: completion ordering, record tags       ``formal``            k-ind
 T18   Formal: pointer memory no-alias rule           ``formal``            k-induction, depth 8,
                                                                            4 paths, 3 stages
 T19   BP engine: every iteration's decisions,        ``bp*``               Model trace and result,
-      classes, shifts, scales, watchdog, abort, the                        iteration time
-      qualifying test of a CRC pass (the first
-      iteration alone in ``bp_term``)
+      classes, shifts, scales, watchdog, abort, the                        iteration time, channel
+      qualifying test of a CRC pass (the first                             bank of each attempt
+      iteration alone in ``bp_term``); list mode
+      (``bp_list``): perturbed reloads at N = 32 to
+      512 in each rate-matching mode, fixed
+      positions, each gate decision, watchdog,
+      store error and abort in a later attempt,
+      ``BP_LIST`` 0
 T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``     Spec 5.3 reference,
       review cases R2, R6, R12 to R15                                      records
 T21   UCI encoder over A, N, modes, errors, abort    ``uci``               Model output image,
