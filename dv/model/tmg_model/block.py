@@ -11,7 +11,8 @@ high-priority ring first, which is one of the orders that the specification
 allows; a testbench matches records by ring and sequence number.
 
 A decode job with BP_EN runs the BP pass first when the build has the BP
-engine (unit "bp"), with the BP registers as written. Timing is not modelled:
+engine (unit "bp"), with the BP registers as written, read at the job's
+start; BP_LIST above 0 adds the attempts of the list mode. Timing is not modelled:
 a BP watchdog expiry is predicted only for a limit of 0, and abort outcomes
 are left to the testbench. An SCL result is given ENGINE 2 (SCL0). Which SCL
 engine decodes a job is free, so a testbench also takes 3 (SCL1) for it.
@@ -61,6 +62,15 @@ REG_ECC_FIRST = 0x0A8
 REG_ECC_INJECT = 0x0AC
 REG_INTERNAL_ERR = 0x0B0
 REG_WDOG_EXP = 0x0B4
+REG_BP_AMP = 0x0C0
+REG_BP_SEED = 0x0C4
+REG_BP_GATE = 0x0C8
+
+BP_GATE_FLIPS_MASK = 0x3FF
+BP_GATE_CONV_BIT = 16
+BP_GATE_OSC_BIT = 17
+BP_GATE_RESET = (bp.RESET_GATE_FLIPS | bp.RESET_GATE_CONV << BP_GATE_CONV_BIT
+                 | bp.RESET_GATE_OSC << BP_GATE_OSC_BIT)
 
 CTRL_HP_EN = 1 << 0
 CTRL_NP_EN = 1 << 1
@@ -101,6 +111,9 @@ UNIT_REGS = {
     REG_WDOG_SCL:   (0x02000, 0xFFFFF, "watchdog"),
     REG_WDOG_UCI:   (0x10000, 0xFFFFF, "uci"),
     REG_ECC_INJECT: (0,       0x00FFFF37, "error"),
+    REG_BP_AMP:     (bp.RESET_AMP,  0x1F,    "bp"),
+    REG_BP_SEED:    (bp.RESET_SEED, 0xFFFF,  "bp"),
+    REG_BP_GATE:    (BP_GATE_RESET, 0x303FF, "bp"),
 }
 READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
 
@@ -143,6 +156,7 @@ class JobOutcome:
     payload: tuple = ()
     bp_class: int = BP_NOT_RUN
     bp_iters: int = 0
+    bp_extra: int = 0
     retried: int = 0
     scl: object = None
     bp: object = None
@@ -426,16 +440,28 @@ class BlockModel:
 
     def bp_settings(self, desc):
         values = self.unit_values
+        gate = values[REG_BP_GATE]
         return bp.BpSettings(term=desc.term, iter_cap=desc.bp_iter, scale=desc.bp_scale,
                              shift=values[REG_BP_SHIFT], stable=values[REG_BP_STABLE],
-                             osc=values[REG_BP_OSC], noprog=values[REG_BP_NOPROG])
+                             osc=values[REG_BP_OSC], noprog=values[REG_BP_NOPROG],
+                             bp_list=desc.bp_list, amp=values[REG_BP_AMP],
+                             seed=values[REG_BP_SEED], gate_flips=gate & BP_GATE_FLIPS_MASK,
+                             gate_conv=(gate >> BP_GATE_CONV_BIT) & 1,
+                             gate_osc=(gate >> BP_GATE_OSC_BIT) & 1)
 
     def _count_internal(self):
         self.internal_errors = min(self.internal_errors + 1, COUNTER_MAX)
         self.irq_status |= IRQ_INTERNAL
 
-    def bp_pass(self, desc, llr6, tables, rntis):
-        """(class, iterations, BpResult or None) of the BP pass of one job."""
+    def bp_pass(self, desc, llr6, tables, rntis, start_attempt=0):
+        """(class, iterations, BpResult or None) of the BP pass of one job.
+
+        ``start_attempt`` is the attempt that a retry resumes at after an
+        uncorrectable row on that attempt's reload. The outcome is the one
+        of an undisturbed pass, because every attempt depends only on the
+        slot, the seed and its number; only the trace lacks the earlier
+        attempts. The BpResult gives BP_EXTRA as ``extra``.
+        """
         if self.unit_values[REG_WDOG_BP] < bp_first_iteration_cycles(desc.log2n):
             # The limit ends the pass before iteration 1 can finish: the load
             # takes N/16 cycles and an iteration at least one cycle per stage
@@ -444,7 +470,8 @@ class BlockModel:
             self.irq_status |= IRQ_WATCHDOG
             return BP_WATCHDOG, 0, None
         targets = rntis if desc.type == TYPE_DCI else ()
-        result = bp.bp_decode(llr6, tables, targets, settings=self.bp_settings(desc))
+        result = bp.bp_decode(llr6, tables, targets, settings=self.bp_settings(desc),
+                              start_attempt=start_attempt)
         if result.internal_error:
             self._count_internal()
         return result.cls, result.iters, result
@@ -453,8 +480,12 @@ class BlockModel:
     def _read_status(response):
         return {RESP_SLVERR: ST_ERR_RD_SLVERR, RESP_DECERR: ST_ERR_RD_DECERR}.get(response)
 
-    def decode(self, desc, rntis):
-        """Outcome of one decode job (a group leader's, with the union of RNTIs)."""
+    def decode(self, desc, rntis, bp_start_attempt=0):
+        """Outcome of one decode job (a group leader's, with the union of RNTIs).
+
+        ``bp_start_attempt`` gives the BP attempt that a retry resumes at; the
+        outcome does not depend on it (see bp_pass).
+        """
         data, response = self._read(desc.in_addr, desc.E)
         linked = None
         if response == RESP_OKAY and desc.link:
@@ -473,14 +504,17 @@ class BlockModel:
         tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
 
         # BP pass
-        bp_class, bp_iters, bp_result = BP_NOT_RUN, 0, None
+        bp_class, bp_iters, bp_extra, bp_result = BP_NOT_RUN, 0, 0, None
         if desc.bp_en and "bp" in self.units:
-            bp_class, bp_iters, bp_result = self.bp_pass(desc, llr6, tables, rntis)
+            bp_class, bp_iters, bp_result = self.bp_pass(desc, llr6, tables, rntis,
+                                                         bp_start_attempt)
+            bp_extra = bp_result.extra if bp_result is not None else 0
             if bp_class == BP_RESOLVED:
                 rnti = rntis[bp_result.rnti_idx] if desc.type == TYPE_DCI else 0
                 return JobOutcome(status=ST_OK, found=True, rnti=rnti, engine=ENGINE_BP,
                                   payload=tuple(int(b) for b in bp_result.payload),
-                                  bp_class=bp_class, bp_iters=bp_iters, bp=bp_result)
+                                  bp_class=bp_class, bp_iters=bp_iters, bp_extra=bp_extra,
+                                  bp=bp_result)
 
         # SCL, with the unshifted LLRs
         result = scl_fixed.decode_scl(llr6, tables, desc.list_size, rntis, trace=False)
@@ -488,11 +522,12 @@ class BlockModel:
             self._count_internal()
         if not result.found:
             return JobOutcome(status=ST_NOT_FOUND, engine=ENGINE_SCL, bp_class=bp_class,
-                              bp_iters=bp_iters, scl=result, bp=bp_result)
+                              bp_iters=bp_iters, bp_extra=bp_extra, scl=result, bp=bp_result)
         rnti = rntis[result.rnti_index] if desc.type == TYPE_DCI else 0
         return JobOutcome(status=ST_OK, found=True, rnti=rnti, metric=result.metric,
                           engine=ENGINE_SCL, payload=tuple(int(b) for b in result.payload),
-                          bp_class=bp_class, bp_iters=bp_iters, scl=result, bp=bp_result)
+                          bp_class=bp_class, bp_iters=bp_iters, bp_extra=bp_extra, scl=result,
+                          bp=bp_result)
 
     def encode(self, desc, result):
         """Status of one UCI job; its output image goes to memory when the write succeeds."""
@@ -518,6 +553,7 @@ class BlockModel:
         record.engine = outcome.engine
         record.bp_class = outcome.bp_class
         record.bp_iters = outcome.bp_iters
+        record.bp_extra = outcome.bp_extra
         record.retried = outcome.retried
         own = desc.job_rntis() if desc.type == TYPE_DCI else []
         matched = outcome.found and (desc.type != TYPE_DCI or outcome.rnti in own)
@@ -674,7 +710,7 @@ def unique(values):
 
 def group_key(desc):
     return (desc.in_addr, desc.cce, desc.agg, desc.log2n, desc.K, desc.E, desc.list_log2,
-            desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term)
+            desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term, desc.bp_list)
 
 
 

@@ -15,6 +15,8 @@ from .layout import (RING_HP, RING_NP, ST_ERR_ALIGN, ST_ERR_BP, ST_ERR_E, ST_ERR
 
 E_MAX = 8192
 OCC_MAX = 48
+# LIST field (log2 L) needed by the BP list mode
+BP_LIST_LIST_MIN = 2
 
 
 @dataclass
@@ -84,6 +86,8 @@ def field_check(desc, ring, visible=None):
     if decode and desc.term == TERM_RESERVED:
         return ST_ERR_TERM
     if decode and desc.bp_en and (desc.bp_iter == 0 or not 1 <= desc.bp_scale <= 16):
+        return ST_ERR_BP
+    if decode and desc.bp_en and desc.bp_list > 0 and desc.list_log2 < BP_LIST_LIST_MIN:
         return ST_ERR_BP
     if desc.link and job in (TYPE_PBCH, TYPE_UCI):
         return ST_ERR_LINK

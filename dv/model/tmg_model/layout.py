@@ -96,6 +96,7 @@ class Descriptor:
     E: int = 0
     bp_iter: int = 1
     bp_scale: int = 16
+    bp_list: int = 0
     rnti_cnt: int = 0
     occ_cnt: int = 0
     cce: int = 0
@@ -127,7 +128,8 @@ class Descriptor:
                     | (self.list_log2 & 3) << 10 | (self.log2n & 0xF) << 12
                     | (self.tag & 0xFFFF) << 16)
         words[1] = (self.K & 0x7FF) | (self.E & 0x3FFF) << 16
-        words[2] = ((self.bp_iter & 0x3F) | (self.bp_scale & 0x1F) << 8
+        words[2] = ((self.bp_iter & 0x3F) | (self.bp_list & 3) << 6
+                    | (self.bp_scale & 0x1F) << 8
                     | (self.rnti_cnt & 7) << 16 | (self.occ_cnt & 0x3F) << 24)
         words[3] = (self.cce & 0xFF) | (self.agg & 0x1F) << 8
         rntis = list(self.rntis) + [0] * (4 - len(self.rntis))
@@ -147,7 +149,8 @@ class Descriptor:
             term=_bits(words[0], 8, 2), list_log2=_bits(words[0], 10, 2),
             log2n=_bits(words[0], 12, 4), tag=_bits(words[0], 16, 16),
             K=_bits(words[1], 0, 11), E=_bits(words[1], 16, 14),
-            bp_iter=_bits(words[2], 0, 6), bp_scale=_bits(words[2], 8, 5),
+            bp_iter=_bits(words[2], 0, 6), bp_list=_bits(words[2], 6, 2),
+            bp_scale=_bits(words[2], 8, 5),
             rnti_cnt=_bits(words[2], 16, 3), occ_cnt=_bits(words[2], 24, 6),
             cce=_bits(words[3], 0, 8), agg=_bits(words[3], 8, 5),
             rntis=[_bits(words[4], 0, 16), _bits(words[4], 16, 16),
@@ -175,6 +178,7 @@ class Record:
     bp_class: int = BP_NOT_RUN
     retried: int = 0
     metric: int = 0
+    bp_extra: int = 0
     leader: int = 0
     payload: tuple = ()
     phase: int = 0
@@ -187,7 +191,7 @@ class Record:
         value |= ((self.seq & 0xFFFF) | (self.rnti & 0xFFFF) << 16) << 32
         value |= ((self.rnti_idx & 3) | (self.engine & 3) << 2 | (self.bp_iters & 0x3F) << 4
                   | (self.bp_class & 7) << 10 | (self.retried & 1) << 13
-                  | (self.metric & 0x3FF) << 14) << 64
+                  | (self.metric & 0x3FF) << 14 | (self.bp_extra & 3) << 24) << 64
         value |= (self.leader & 0x3FF) << 96
         for i, bit in enumerate(self.payload):
             value |= (int(bit) & 1) << (RECORD_PAYLOAD_LSB + i)
@@ -203,6 +207,7 @@ class Record:
             rnti_idx=_bits(value, 64, 2), engine=_bits(value, 66, 2),
             bp_iters=_bits(value, 68, 6), bp_class=_bits(value, 74, 3),
             retried=_bits(value, 77, 1), metric=_bits(value, 78, 10),
+            bp_extra=_bits(value, 88, 2),
             leader=_bits(value, 96, 10),
             payload=tuple(_bits(value, RECORD_PAYLOAD_LSB + i, 1) for i in range(payload_bits)))
 
