@@ -203,7 +203,8 @@ def gate_allows(settings, cls, min_flips):
     return False
 
 
-def _gate_array(settings, cls, min_flips):
+def gate_mask(settings, cls, min_flips):
+    """gate_allows on arrays."""
     return (((cls == CLASS_CONVERGED) & bool(settings.gate_conv))
             | ((cls == CLASS_OSCILLATION) & bool(settings.gate_osc))
             | ((cls == CLASS_UNCONVERGED) & (min_flips <= settings.gate_flips)))
@@ -739,7 +740,7 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, start_attempt=0, **ov
     result.attempts = [(start_attempt, everyone, result.cls.copy(), result.iters.copy(),
                         result.min_flips.copy())]
 
-    going = everyone[_gate_array(settings, result.cls, result.min_flips)]
+    going = everyone[gate_mask(settings, result.cls, result.min_flips)]
     for attempt in range(start_attempt + 1, settings.bp_list + 1):
         if len(going) == 0:
             break
@@ -751,5 +752,5 @@ def bp_decode_batch(llr6, tables, rntis=(), settings=None, start_attempt=0, **ov
         result.internal_error[going] |= step.internal_error
         for name in ("cls", "iters", "found", "rnti_idx", "payload", "min_flips"):
             getattr(result, name)[going] = getattr(step, name)
-        going = going[_gate_array(settings, step.cls, step.min_flips)]
+        going = going[gate_mask(settings, step.cls, step.min_flips)]
     return result

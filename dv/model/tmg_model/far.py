@@ -6,8 +6,10 @@
 Candidates that carry no DCI are sent through the BP pass and, on a miss,
 through list-8 SCL, with four RNTIs each. The run counts the reports seen
 and forms an upper estimate of the false-report rate of each engine from the
-CRC tests that the same decoders made. It fails on any report seen and on an
-estimate above its target. Run ``python3 -m tmg_model.far --help`` from
+CRC tests that the same decoders made. The same candidates also go through
+the BP list mode (BP_LIST = 3, registers at reset) followed by SCL with
+L = 4 and L = 8. It fails on any report seen and on an estimate above its
+target. Run ``python3 -m tmg_model.far --help`` from
 dv/model.
 """
 
@@ -44,12 +46,18 @@ AWGN = "awgn"
 UNIFORM = "uniform"
 SOURCES = (AWGN, UNIFORM)
 
+# The list mode with the same fields, BP_LIST = 3, and the SCL list sizes
+# that take it
+LIST_MODES = {name: replace(settings, bp_list=bp.LIST_MAX) for name, settings in MODES.items()}
+LIST_SIZES = (4, 8)
+
 RUNS = {"long": 20_000, "short": 500}
 
 # Targets a candidate, in units of 2^-24: L R 2^-24 for SCL, 2^-22 for BP
 SCL_TARGET = LIST_SIZE * len(RNTIS)
 BP_TARGET = 4
 UNIT = 2.0 ** -CRC_BITS
+
 
 
 # ---------------------------------------------------------------------------
@@ -250,6 +258,101 @@ def bp_tested(settings, iters, g_pass, unchanged):
     return tested
 
 
+def bp_list_words(slot, tables, settings, attempts, rntis=RNTIS):
+    """Distinct words whose CRC BP tested over the attempts that ran, per job,
+    and the jobs where one of them passes the full CRC.
+
+    ``attempts`` lists (attempt, rows, iterations) with rows into slot.
+    """
+    jobs = slot.shape[0]
+    seen = [set() for _ in range(jobs)]
+    passing = np.zeros(jobs, dtype=bool)
+    for attempt, rows, iters in attempts:
+        depth = int(iters.max(initial=0))
+        if len(rows) == 0 or depth == 0:
+            continue
+        loaded = bp.attempt_input(slot[rows], tables, settings, attempt)
+        words, g_pass, unchanged = bp_words_per_iteration(loaded, tables, settings.shift,
+                                                          settings.scale, depth)
+        tested = bp_tested(settings, iters, g_pass, unchanged)
+        passing[rows] |= (crc_passes(words, tables, rntis) & tested[..., None]).any(axis=(0, 2))
+        packed = np.packbits(words, axis=-1)
+        for column, job in enumerate(rows):
+            for t in np.flatnonzero(tested[:, column]):
+                seen[job].add(packed[t, column].tobytes())
+    return np.array([len(words) for words in seen], dtype=np.int64), passing
+
+
+def measure_lists(slot, empty, tables, counts, rntis=RNTIS, list_sizes=LIST_SIZES):
+    """Sums of the BP list mode of every TERM on noise-only candidates, per list size.
+
+    ``counts`` are the single-pass counts of measure(). The list mode's first
+    attempt is the single pass of the same TERM, so only the candidates that
+    its gate lets through are decoded again, from attempt 1. The list mode
+    hands SCL a subset of the candidates that the single pass handed to
+    list-8 SCL, whose reports are taken from there; other list sizes decode
+    the union of the subsets once.
+    """
+    outcomes = {}
+    union = None
+    for name, settings in LIST_MODES.items():
+        decoded, first = counts[name].bp_result
+        found = first.found.copy()
+        iters = first.iters.copy()
+        extra = np.zeros(len(decoded), dtype=np.int64)
+        words = counts[name].bp_words[decoded].copy()
+        passing = first.found.copy()
+        rows = np.flatnonzero(bp.gate_mask(settings, first.cls, first.min_flips))
+        if len(rows):
+            again = slot[decoded][rows]
+            later = bp.bp_decode_batch(again, tables, rntis, settings=settings,
+                                       start_attempt=1)
+            found[rows] = later.found
+            iters[rows] += later.total_iters
+            extra[rows] = later.extra
+            attempts = [(0, np.arange(len(rows)), first.iters[rows])]
+            attempts += [(attempt, subset, used) for attempt, subset, _, used, _ in
+                         later.attempts]
+            words[rows], passing[rows] = bp_list_words(again, tables, settings, attempts, rntis)
+        outcomes[name] = (found, iters, extra, words, passing)
+        union = ~found if union is None else union | ~found
+
+    found_at = {}
+    for list_size in list_sizes:
+        if list_size == LIST_SIZE:
+            continue
+        scl_found = np.zeros(len(decoded), dtype=bool)
+        rows = np.flatnonzero(union)
+        if len(rows):
+            scl_found[rows] = scl_fixed.decode_scl_batch(slot[decoded][rows], tables, list_size,
+                                                         list(rntis)).found
+        found_at[list_size] = scl_found
+
+    sums = {}
+    for name, (found, iters, extra, words, passing) in outcomes.items():
+        decoded = counts[name].bp_result[0]
+        for list_size in list_sizes:
+            if list_size == LIST_SIZE:
+                scl_found = counts[name].scl_found[decoded] & ~found
+            else:
+                scl_found = found_at[list_size] & ~found
+            sums[list_name(name, list_size)] = {
+                "candidates": slot.shape[0],
+                "empty": int(empty.sum()),
+                "bp_iters": int(iters.sum()),
+                "bp_extra": int(extra.sum()),
+                "bp_words": int(words.sum()),
+                "bp_false": int(found.sum()),
+                "scl_false": int(scl_found.sum()),
+                "recount_errors": int((passing != found).sum()),
+            }
+    return sums
+
+
+def list_name(name, list_size):
+    return f"{name} list L={list_size}"
+
+
 # ---------------------------------------------------------------------------
 # One batch of candidates
 # ---------------------------------------------------------------------------
@@ -267,6 +370,8 @@ class ModeCounts:
     scl_found: np.ndarray
     false: np.ndarray
     recount_errors: int
+    # decoded candidates and their BP result, for the list mode
+    bp_result: object = None
 
 
 def measure(slot, empty, tables, modes=None, rntis=RNTIS, sent=None, list_size=LIST_SIZE):
@@ -344,6 +449,8 @@ def measure(slot, empty, tables, modes=None, rntis=RNTIS, sent=None, list_size=L
             scl_tests=np.where(to_scl, spread(scl.tests), 0),
             bp_found=bp_found, scl_found=found, false=false,
             recount_errors=bp_recount + scl_recount)
+    for name, result in results.items():
+        counts[name].bp_result = (decoded, result)
     return counts, scl.final_bits
 
 
@@ -377,6 +484,7 @@ def run_chunk(item):
             "scl_false": int((mode.false & mode.scl_found).sum()),
             "recount_errors": mode.recount_errors,
         }
+    sums.update(measure_lists(slot, empty, tables, counts))
     return source, E, final_bits, sums
 
 
@@ -438,6 +546,9 @@ def verdict(totals, final_bits):
     CRC bit passes with probability one half."""
     reasons = []
     for (source, E, name), entry in sorted(totals.items()):
+        if name not in MODES:
+            reasons += list_verdict(source, E, name, entry)
+            continue
         count = entry["candidates"]
         where = f"{source} E={E} TERM {name}"
         false = entry["bp_false"] + entry["scl_false"]
@@ -462,6 +573,53 @@ def verdict(totals, final_bits):
             reasons.append(f"{where}: {entry['recount_errors']} candidates where the CRC "
                            f"recount of the tested words disagrees with the model")
     return not reasons, reasons
+
+
+def list_verdict(source, E, name, entry):
+    """Reasons to fail one list-mode point: a report, BP above L R 2^-27, a recount error."""
+    reasons = []
+    count = entry["candidates"]
+    list_size = int(name.rsplit("=", 1)[1])
+    where = f"{source} E={E} TERM {name}"
+    if count == 0:
+        return [f"{where}: no candidate ran"]
+    false = entry["bp_false"] + entry["scl_false"]
+    if false:
+        reasons.append(f"{where}: {false} false reports ({entry['bp_false']} BP, "
+                       f"{entry['scl_false']} SCL)")
+    # words R 2^-24 <= L R 2^-27, compared as integers
+    if entry["bp_words"] * 8 > list_size * count:
+        reasons.append(f"{where}: BP estimate {entry['bp_words'] * len(RNTIS) * UNIT / count:.3e}"
+                       f" above L R 2^-27 = {list_size * len(RNTIS) * 2.0 ** -27:.3e}")
+    if entry["recount_errors"]:
+        reasons.append(f"{where}: {entry['recount_errors']} candidates where the CRC recount "
+                       "of the tested words disagrees with the model")
+    return reasons
+
+
+def list_report_lines(totals):
+    head = (f"{'source':<8}{'E':>5}{'Es/N0':>7}{'cand':>7}{'empty':>6}  {'TERM':<5}{'L':>3}"
+            f"{'BP it':>7}{'extra':>7}{'BP words':>9}{'BP est':>10}{'target':>10}"
+            f"{'BP rep':>7}{'SCL rep':>8}")
+    lines = [head]
+    for source in SOURCES:
+        for E in sorted(POINTS):
+            for name in LIST_MODES:
+                for list_size in LIST_SIZES:
+                    entry = totals.get((source, E, list_name(name, list_size)))
+                    if entry is None:
+                        continue
+                    count = entry["candidates"]
+                    decoded = max(count - entry["empty"], 1)
+                    level = f"{POINTS[E]:+.2f}" if source == AWGN else "-"
+                    lines.append(
+                        f"{source:<8}{E:>5}{level:>7}{count:>7}{entry['empty']:>6}  "
+                        f"{name:<5}{list_size:>3}{entry['bp_iters'] / decoded:>7.2f}"
+                        f"{entry['bp_extra'] / decoded:>7.3f}{entry['bp_words'] / count:>9.4f}"
+                        f"{entry['bp_words'] * len(RNTIS) * UNIT / count:>10.2e}"
+                        f"{list_size * len(RNTIS) * 2.0 ** -27:>10.2e}"
+                        f"{entry['bp_false']:>7d}{entry['scl_false']:>8d}")
+    return lines
 
 
 def report_lines(totals, final_bits):
@@ -524,6 +682,15 @@ def main(argv=None):
           f"check, and SCL final is tests x 2^-m, m its parity bits "
           f"({', '.join(f'{final_bits[E]} at E={E}' for E in sorted(final_bits))}).")
     for line in report_lines(totals, final_bits):
+        print(line)
+    first = LIST_MODES[next(iter(LIST_MODES))]
+    print(f"BP list mode, BP_LIST {first.bp_list}, BP_AMP {first.amp} BP_SEED {first.seed:#06x} "
+          f"BP_GATE FLIPS {first.gate_flips} CONV {first.gate_conv} OSC {first.gate_osc}, on the "
+          f"same candidates, then SCL with L = {' and '.join(str(L) for L in LIST_SIZES)}. BP it "
+          f"counts every attempt, extra is the mean extra attempts of a decoded candidate, BP "
+          f"est is the distinct words whose CRC BP tested over every attempt times R 2^-24 "
+          f"(target L R 2^-27):")
+    for line in list_report_lines(totals):
         print(line)
     passed, reasons = verdict(totals, final_bits)
     for reason in reasons:
