@@ -408,9 +408,9 @@ localparam integer BP_SEED_W        = 16;     // BP_SEED[15:0]
 localparam integer BP_GATE_FLIPS_LSB = 0;     // BP_GATE[9:0]
 localparam integer BP_GATE_CONV_BIT = 16;
 localparam integer BP_GATE_OSC_BIT  = 17;
-localparam [BP_AMP_W-1:0]   BP_AMP_RESET        = 5'd8;
+localparam [BP_AMP_W-1:0]   BP_AMP_RESET        = 5'd3;
 localparam [BP_SEED_W-1:0]  BP_SEED_RESET       = 16'hACE1;
-localparam [BP_FLIPS_W-1:0] BP_GATE_FLIPS_RESET = 10'd2;
+localparam [BP_FLIPS_W-1:0] BP_GATE_FLIPS_RESET = 10'd4;
 localparam                  BP_GATE_CONV_RESET  = 1'b1;
 localparam                  BP_GATE_OSC_RESET   = 1'b1;
 // Perturbation hash rounds: rotation and constant of each
