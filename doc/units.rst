@@ -458,9 +458,10 @@ accepts a job.
 The engine returns one result per accepted job, an aborted one included. ``trace_*`` gives
 exactly one beat for each iteration of every attempt, in order, before the result, with
 ``trace_iter`` counting from 1 in each attempt, so the beats of the last attempt run from 1
-to the reported ``res_iters``. Top-level builds leave the trace open. A miss (``ST_NOT_FOUND``) carries the class and
-iteration count that the job's record will report when SCL decodes it. ``ST_ERR_ECC`` means
-an uncorrectable row was loaded; the scheduler retries the job from memory.
+to the reported ``res_iters``. Top-level builds leave the trace open. A miss
+(``ST_NOT_FOUND``) carries the class and iteration count that the job's record will report
+when SCL decodes it. ``ST_ERR_ECC`` means an uncorrectable row was loaded; the scheduler
+retries the job from memory.
 
 The engine is built from ``tmg_bp_core`` (message banks, processing elements and schedule)
 and its control. The core's ports are given in the following listing.
