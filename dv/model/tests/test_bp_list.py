@@ -277,3 +277,76 @@ def test_batch_matches_scalar(E, snr):
                  batch.total_iters[job], batch.min_flips[job]), (E, start, job)
             assert np.array_equal(scalar.payload, batch.payload[job])
             assert scalar.rnti_idx == batch.rnti_idx[job]
+
+
+# ---------------------------------------------------------------------------
+# Gate study against the gated run
+# ---------------------------------------------------------------------------
+@pytest.mark.parametrize("flips,conv,osc", [(0, 0, 0), (4, 1, 1), (12, 0, 1), (64, 1, 0)])
+def test_study_evaluation_matches_the_gated_run(flips, conv, osc, monkeypatch):
+    from tmg_model import bp_list
+    monkeypatch.setattr(bp_list, "STUDY_AMPS", (3,))
+    rng = np.random.default_rng(SEED)
+    code = (bp_list.DCI, 216)
+    tables = bp_list.code_tables(code)
+    payload, rnti_index, slot, empty = bp_list.sent_candidates(code, tables, -1.0, 60, rng)
+    settings = replace(bp_list.SETTINGS, amp=3)
+
+    def correct(result):
+        found = result.found & ~empty
+        right = found & (result.payload == payload).all(axis=1)
+        right &= result.rnti_idx == rnti_index
+        return right, found & ~right
+
+    arrays = bp_list.study_arrays(slot, ~empty, tables, bp_list.RNTIS, settings, correct)
+    arrays = {name: value[0] if name != "decoded" else value for name, value in arrays.items()}
+    attempt, total, right, false = bp_list.evaluate(arrays, flips, conv, osc)
+    gated = replace(settings, gate_flips=flips, gate_conv=conv, gate_osc=osc)
+    result = bp.bp_decode_batch(slot, tables, bp_list.RNTIS, settings=gated)
+    expected_right, expected_false = correct(result)
+    decoded = ~empty
+    assert np.array_equal(attempt[decoded], result.extra[decoded])
+    assert np.array_equal(total[decoded], result.total_iters[decoded])
+    assert np.array_equal(right, expected_right) and np.array_equal(false, expected_false)
+
+
+def synthetic_totals(bp_list, handed_single, handed_list, noise_extra, iters=6):
+    ending = np.zeros(2 + len(bp_list.FLIP_BINS), dtype=np.int64)
+    totals = {}
+    for code in bp_list.SENT_CODES + (bp_list.PBCH_CODE,):
+        resolved = 1000 - handed_list
+        totals[(bp_list.SENT, code, 0)] = {
+            "count": 1000, "empty": 0, "extra": 0, "extra_squares": 0, "iters": 0,
+            "first_iters": 0, "false": 0, "classes": np.zeros(6), "endings": ending,
+            "extra_by_ending": ending, "single_resolved": 1000 - handed_single,
+            "list_resolved": resolved, "single_to_scl": handed_single,
+            "list_to_scl": handed_list, "resolved_iters": iters * resolved,
+            "single_resolved_iters": 5 * (1000 - handed_single), "rescued_by_ending": ending}
+    for E in bp_list.NOISE_ES:
+        extra = int(noise_extra * 1000)
+        totals[(bp_list.NOISE, (bp_list.DCI, E), 0)] = {
+            "count": 1000, "empty": 0, "extra": extra, "extra_squares": 3 * extra,
+            "iters": 9000, "first_iters": 9000, "false": 0, "classes": np.zeros(6),
+            "endings": ending, "extra_by_ending": ending}
+    return totals
+
+
+def test_list_report_verdicts():
+    from tmg_model import bp_list
+    points = {code: {"point": 0.0, "snrs": [0.0], "rates": [0.01]}
+              for code in bp_list.SENT_CODES + ((bp_list.DCI, 108), bp_list.PBCH_CODE)}
+    run = bp_list.RUNS["long"]
+    cases = [((200, 140, 0.2), (True, True)),     # 30 % fewer, noise within
+             ((200, 141, 0.2), (False, True)),    # the cut alone missed
+             ((200, 100, 0.3), (False, False)),   # noise above its limit
+             ((200, 100, 0.2, 9), (False, False))]  # iterations above 8
+    for arguments, (passed, cut_only) in cases:
+        totals = synthetic_totals(bp_list, *arguments)
+        _, got_passed, got_cut_only = bp_list.report(points, totals, run, bp_list.SETTINGS)
+        assert got_passed == passed, arguments
+        if not passed:
+            assert got_cut_only == cut_only, arguments
+    # the short run's slack lets a figure pass within three standard errors
+    totals = synthetic_totals(bp_list, 200, 145, 0.2)
+    assert not bp_list.report(points, totals, run, bp_list.SETTINGS)[1]
+    assert bp_list.report(points, totals, bp_list.RUNS["short"], bp_list.SETTINGS)[1]

@@ -66,13 +66,14 @@ self-checks, the register header against the specification and the shared
 definitions, then every unit and top-level test run of `dv/runs/` not tagged
 `long`), `make elab` (the synthesis tool's lint), `make mutants-ci` (every
 mutant of the table), `make bler-short`, `make bp-target-short`,
-`make formal`, `make far-short` and `make coverage` (line and branch coverage of the unit runs
-and three top-level runs, and the cover points of the top-level runs of
-`make test`). The steps run side by side where they can, and mutants and
-coverage start after the test runs. `make bler-short` is on the known-issue
-list of `make ci`: it runs and prints its gaps, and a miss of the BLER target,
-which the known issues list, is reported as known instead of failing the run;
-any other failure of it fails the run. Each step's log and wall time are kept
+`make bp-list-short`, `make formal`, `make far-short` and `make coverage` (line and
+branch coverage of the unit runs and three top-level runs, and the cover points of
+the top-level runs of `make test`). The steps run side by side where they can, and
+mutants and coverage start after the test runs. `make bler-short` and
+`make bp-list-short` are on the known-issue list of `make ci`: they run and print
+their figures, and a miss of the BLER target or of the list mode's share of DCIs
+handed to SCL, which the known issues list, is reported as known instead of
+failing the run; any other failure of them fails the run. Each step's log and wall time are kept
 in `build/ci/`. `make test-long` runs the runs tagged `long`, and `make help`
 lists the other targets. The simulator, synthesis, layout and equivalence
 tools are called only from `tools/`; `tools/README.rst` gives their versions
