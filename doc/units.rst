@@ -326,9 +326,64 @@ and no info entries or constant.
 One table set is built at a time. The scheduler requests builds for ``CC_TARGET_SCL``,
 ``CC_TARGET_BP`` and ``CC_TARGET_SCL1``, and every write of a build carries the target of
 its request, so the top routes it to that engine. UCI builds carry ``CC_TARGET_UCI``.
-Decode builds go before UCI builds: ``uci_cc_req_ready`` is low while ``cc_req_valid`` is
-high, so a decode request waits at most for the build in progress, and a UCI request waits
-as long as decode requests follow one another.
+
+Build order
+-----------
+
+When the port is free, the next build is chosen from the waiting requests in the order of
+the following table. The port takes the next request in the cycle of the done pulse, so it
+never idles while a request waits.
+
+===== ============================================ ==========================================
+Rank  Request                                      Chosen by
+===== ============================================ ==========================================
+1     SCL builds, longest waiting first            ``tmg_bsched``, the older job on a tie
+2     UCI request aged by two BP builds            ``tmg_codecon``
+3     BP build                                     ``tmg_bsched``
+4     UCI request                                  ``tmg_codecon``
+===== ============================================ ==========================================
+
+A UCI request is aged when two BP builds have been taken since it was raised, and it stays
+aged until it is taken. The scheduler offers its best waiting request on ``cc_req_*``. A
+BP request that has not been taken is replaced by an SCL request, so the payload can change
+while ``cc_req_valid`` is high and ``cc_req_ready`` low, but only from BP to SCL.
+``uci_cc_req_ready`` is high when the port is free and no SCL request waits, and it is
+also high over a BP request once the UCI request is aged. ``cc_req_ready`` is low while an
+aged UCI request waits beside a BP request.
+
+Build waits
+-----------
+
+The waits in the following table are counted from the cycle a request is raised to the
+cycle it is taken, with T = 100 cycles as the longest build (``make test
+SELECT="codecon_budget"``) and D as the shortest time between two SCL build requests of one
+engine. The tables of a request are built at most T after it is taken.
+
+=================== ================================= ==========================================
+Request             Builds waited, at most            Cycles, at most
+=================== ================================= ==========================================
+SCL                 2                                 2T = 200
+UCI, D > 7T         5                                 5T = 500
+UCI, 2T < D <= 7T   3 + 2 ceil((W + 2T) / D)          W < T (5D + 4T) / (D - 2T)
+UCI, D <= 2T        no bound                          no bound
+=================== ================================= ==========================================
+
+An SCL request waits for the build in progress and for the other engine's SCL build if
+that request was raised first. Each engine has one next-job buffer and raises its next
+request only when the job in that buffer starts, which is after its build, so no third SCL
+request can pass.
+
+A UCI request waits for the build in progress, for at most two BP builds and for the SCL
+builds taken before it. An SCL request that waits when the UCI request is raised was raised
+at most 2T earlier, and a later request of the same engine comes at least D after the one
+before, so each engine has at most ceil((W + 2T) / D) builds taken within a wait of W cycles.
+With W at most nT for n builds, the count and the closed form of the table follow. D is
+at least one build and the start of the job, and at least the shortest SCL job on the
+engine. SCL jobs of N = 512 take about 1,000 cycles, so for them D is above 7T. Short
+SCL jobs can bring D to 2T or below, and so can an abort, because a committed job that is
+cancelled frees its buffer once its build is done, without running. Two engines can then keep an SCL request waiting at
+every free port cycle, and an aged UCI request is taken only when that load stops, because
+it never goes before an SCL build.
 
 9. tmg_scl
 ==========
