@@ -84,21 +84,41 @@ module tmg_codecon (
   // ===========================================================================
   // Arbitration
   // ===========================================================================
-  // Decode builds go first, so a UCI request waits while the scheduler holds
-  // one. A granted request is registered and the build starts in the next
-  // cycle.
+  // The scheduler offers SCL builds ahead of BP builds. A UCI request goes
+  // after both, except that once two BP builds have been taken while it
+  // waits it goes before the next BP build. A granted request is registered
+  // and the build starts in the next cycle.
+  localparam [1:0] UCI_AGED = 2'd2;
+
   reg busy_reg;
   reg start_reg;
+  reg [1:0] uci_passed_reg;
+  wire uci_aged;
+  wire sched_bp;
+  wire uci_over_bp;
   wire accept_sched;
   wire accept_uci;
   wire accept;
 
+  assign uci_aged = uci_passed_reg == UCI_AGED;
+  assign sched_bp = cc_req_target == CC_TARGET_BP;
+  assign uci_over_bp = uci_cc_req_valid && uci_aged && sched_bp;
+
   // Gated by rst_n, because the registers see the reset one cycle late
-  assign cc_req_ready = rst_n && !busy_reg;
-  assign uci_cc_req_ready = rst_n && !busy_reg && !cc_req_valid;
+  assign cc_req_ready = rst_n && !busy_reg && !uci_over_bp;
+  assign uci_cc_req_ready = rst_n && !busy_reg && (!cc_req_valid || (uci_aged && sched_bp));
   assign accept_sched = cc_req_valid && cc_req_ready;
   assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
   assign accept = accept_sched || accept_uci;
+
+  // BP builds taken while the UCI request waits
+  always @(posedge clk) begin
+    if (!rst_n || !uci_cc_req_valid || accept_uci) begin
+      uci_passed_reg <= 2'd0;
+    end else if (accept_sched && sched_bp && !uci_aged) begin
+      uci_passed_reg <= uci_passed_reg + 2'd1;
+    end
+  end
 
   // ===========================================================================
   // Request

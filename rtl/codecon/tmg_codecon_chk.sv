@@ -66,6 +66,7 @@ module tmg_codecon_chk (
   logic [  3:0] row_lanes;
   logic [  3:0] lane_written;
   logic [  6:0] lane_positions;
+  logic [  1:0] uci_bp_builds;
 
   assign accept_sched = cc_req_valid && cc_req_ready;
   assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
@@ -85,6 +86,15 @@ module tmg_codecon_chk (
       if (row_lanes[lane]) begin
         lane_positions += 7'(16 - $countones(tbl_data[33*lane+:16]));
       end
+    end
+  end
+
+  // BP builds taken while the UCI request waits
+  always_ff @(posedge clk) begin
+    if (!rst_n || !uci_cc_req_valid || accept_uci) begin
+      uci_bp_builds <= '0;
+    end else if (accept_sched && (cc_req_target == CC_TARGET_BP) && (uci_bp_builds != 2'd3)) begin
+      uci_bp_builds <= uci_bp_builds + 2'd1;
     end
   end
 
@@ -137,12 +147,21 @@ module tmg_codecon_chk (
   // ===========================================================================
   // Request
   // ===========================================================================
+  // The scheduler may replace a waiting BP request by an SCL request, and
+  // holds every other request until it is taken
   a_request_held :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      cc_req_valid && !cc_req_ready |=> cc_req_valid
+      cc_req_valid && !cc_req_ready && (cc_req_target != CC_TARGET_BP) |=> cc_req_valid
       && $stable(
       {cc_req_target, cc_req_type, cc_req_log2n, cc_req_k, cc_req_e}
   ));
+
+  a_request_bp_held :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      cc_req_valid && !cc_req_ready && (cc_req_target == CC_TARGET_BP) |=> cc_req_valid
+      && ($stable(
+      {cc_req_target, cc_req_type, cc_req_log2n, cc_req_k, cc_req_e}
+  ) || (cc_req_target != CC_TARGET_BP)));
 
   // Decode tables only, with at least one payload bit
   a_request_domain :
@@ -178,20 +197,25 @@ module tmg_codecon_chk (
   a_one_grant :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n) !(accept_sched && accept_uci));
 
-  // Decode builds before UCI builds
-  a_decode_first :
+  // SCL builds before UCI builds, and BP builds before a UCI request that
+  // has not yet waited through two BP builds
+  a_scl_before_uci :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      uci_cc_req_ready |-> !cc_req_valid);
+      uci_cc_req_ready |-> !cc_req_valid || (cc_req_target == CC_TARGET_BP));
 
-  // A free unit takes the waiting request at once
-  a_decode_taken :
+  a_bp_before_young_uci :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      cc_req_valid && (!busy || cc_done_pulse || uci_cc_done_pulse) |-> cc_req_ready);
+      accept_uci && cc_req_valid |-> (uci_bp_builds >= 2'd2));
 
-  a_uci_taken :
+  a_aged_uci_before_bp :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      uci_cc_req_valid && !cc_req_valid && (!busy || cc_done_pulse || uci_cc_done_pulse)
-      |-> uci_cc_req_ready);
+      accept_sched && (cc_req_target == CC_TARGET_BP) && uci_cc_req_valid |-> (uci_bp_builds < 2'd2));
+
+  // A free unit takes a waiting request at once
+  a_request_taken :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      (cc_req_valid || uci_cc_req_valid) && (!busy || cc_done_pulse || uci_cc_done_pulse)
+      |-> accept);
 
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)

@@ -122,8 +122,14 @@ class Bench:
     rising edge.
     """
 
-    def __init__(self, dut, watchdog_cycles):
+    def __init__(self, dut, watchdog_cycles, scheduler=False):
         self.dut = dut
+        self.scheduler = scheduler
+        self.engine_queues = {target: [] for target in DECODE_TARGETS}
+        self.engine_waiting = {target: None for target in DECODE_TARGETS}
+        self.uci_since = None
+        self.uci_bp_builds = 0
+        self.uci_waits = []
         self.cycle = 0
         self.watchdog_cycles = watchdog_cycles
         self.queue = []
@@ -185,7 +191,9 @@ class Bench:
         if self.reset_cycles:
             self.reset_cycles -= 1
             self.dut.rst_n.value = 0 if self.reset_cycles else 1
-        if self.current is None and self.queue and self.queue[0][0] <= self.cycle:
+        if self.scheduler:
+            self.offer_best()
+        elif self.current is None and self.queue and self.queue[0][0] <= self.cycle:
             self.current = self.queue.pop(0)[1]
             self.decode_since = self.cycle
         if self.current is not None:
@@ -194,6 +202,8 @@ class Bench:
             self.dut.cc_req_valid.value = 0
         if self.uci_current is None and self.uci_queue and self.uci_queue[0][0] <= self.cycle:
             self.uci_current = self.uci_queue.pop(0)[1]
+            self.uci_since = self.cycle
+            self.uci_bp_builds = 0
         if self.uci_current is not None:
             self.drive_uci(self.uci_current)
         else:
@@ -258,31 +268,70 @@ class Bench:
         sched_taken = self.current is not None and int(dut.cc_req_ready.value)
         uci_taken = self.uci_current is not None and int(dut.uci_cc_req_ready.value)
         assert not (sched_taken and uci_taken), "both requesters granted in one cycle"
+        # A free unit takes a waiting request at once
+        if self.open_build is None and (self.current is not None or self.uci_current is not None):
+            assert sched_taken or uci_taken, "a request waits while the unit is free"
         if sched_taken or uci_taken:
             assert self.open_build is None, "request accepted during a build"
             both_waiting = self.current is not None and self.uci_current is not None
-            # decode builds go before UCI builds
-            assert not (uci_taken and self.current is not None), (
-                f"UCI build {self.uci_current} granted while {self.current} waited")
+            # SCL builds go before UCI builds, and BP builds before a UCI
+            # request that has not waited through two BP builds
+            if uci_taken and self.current is not None:
+                assert self.current.target == CC_TARGET_BP, (
+                    f"UCI build {self.uci_current} granted while {self.current} waited")
+                assert self.uci_bp_builds >= 2, (
+                    f"UCI build {self.uci_current} granted after {self.uci_bp_builds} BP builds")
+            if sched_taken and self.uci_current is not None and self.current.target == CC_TARGET_BP:
+                assert self.uci_bp_builds < 2, (
+                    f"BP build {self.current} granted while an aged UCI request waited")
+                self.uci_bp_builds += 1
             if sched_taken:
                 self.decode_waits.append(self.cycle - self.decode_since)
+            else:
+                self.uci_waits.append(self.cycle - self.uci_since)
             request = self.current if sched_taken else self.uci_current
             self.open_build = Build(request, self.cycle)
             self.grants.append(("uci" if uci_taken else "sched", both_waiting))
             if sched_taken:
+                if self.scheduler:
+                    self.engine_waiting[self.current.target] = None
                 self.current = None
             else:
                 self.uci_current = None
 
+    def offer_best(self):
+        """The scheduler's offer: of the engines whose request has arrived,
+        the SCL engine that has waited longer (SCL0 on a tie), else BP. A BP
+        offer not yet taken gives way to an SCL request."""
+        for target, queue in self.engine_queues.items():
+            if self.engine_waiting[target] is None and queue and queue[0][0] <= self.cycle:
+                self.engine_waiting[target] = (self.cycle, queue.pop(0)[1])
+        scl = [(since, target == CC_TARGET_SCL1, target)
+               for target, waiting in self.engine_waiting.items()
+               if waiting is not None and target != CC_TARGET_BP
+               for since in (waiting[0],)]
+        if scl:
+            target = min(scl)[2]
+        elif self.engine_waiting[CC_TARGET_BP] is not None:
+            target = CC_TARGET_BP
+        else:
+            self.current = None
+            return
+        self.decode_since, self.current = self.engine_waiting[target]
+
     def request(self, request, at_cycle=0):
         if isinstance(request, UciRequest):
             self.uci_queue.append((at_cycle, request))
+        elif self.scheduler:
+            self.engine_queues[request.target].append((at_cycle, request))
         else:
             self.queue.append((at_cycle, request))
 
     def busy(self):
         return bool(self.queue or self.current is not None or self.uci_queue
-                    or self.uci_current is not None or self.open_build is not None)
+                    or self.uci_current is not None or self.open_build is not None
+                    or any(self.engine_queues.values())
+                    or any(waiting is not None for waiting in self.engine_waiting.values()))
 
     async def run_until_idle(self):
         while self.busy():

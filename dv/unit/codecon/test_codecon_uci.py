@@ -6,10 +6,17 @@ import random
 
 import cocotb
 
-from codecon_env import (DECODE_TARGETS, JOB_DCI, Bench, Request, check_build, uci_request)
+from codecon_env import (CC_TARGET_BP, CC_TARGET_SCL0, CC_TARGET_SCL1, CC_TARGET_UCI, DECODE_TARGETS,
+                         JOB_DCI, Bench, Request, check_build, uci_request)
 from tmg_model import uci as uci_model
 
 UCI_BUILD_LIMIT = 1000
+
+# Build waits of the unit description's build order
+DECODE_BUILD_CYCLES = 100
+UCI_BUILD_CYCLES = 120
+UCI_WAIT_BUILDS = 5
+UCI_WAIT_CYCLES = 5 * DECODE_BUILD_CYCLES
 
 
 def valid_request(A, E, log2n):
@@ -137,50 +144,138 @@ async def test_uci_beside_scheduler(dut):
         cycle += rng.choice([0, 0, 1, 30, 90])
     bench = await run(dut, uci_requests, seed=4, gaps=[0, 0, 1, 40, 120], decode=decode)
     contested = [source for source, both in bench.grants if both]
-    assert contested and set(contested) == {"sched"}, (
-        f"grants with both requesters waiting: {contested}")
-    dut._log.info("%d grants, %d with both requesters waiting", len(bench.grants), len(contested))
+    assert set(contested) == {"sched", "uci"}, f"grants with both requesters waiting: {contested}"
+    dut._log.info("%d grants, %d with both requesters waiting, %d of them to UCI",
+                  len(bench.grants), len(contested), contested.count("uci"))
     assert len(contested) >= 10
 
 
 @cocotb.test()
-async def test_decode_before_uci(dut):
-    """A UCI request waits while decode requests keep arriving, and a decode
-    request waits for the build in progress only, UCI builds of N = 1,024
-    included. The UCI build runs once no decode request is left."""
-    rng = random.Random(17)
-    bench = Bench(dut, watchdog_cycles=40000)
+async def test_build_order(dut):
+    """SCL0, SCL1 and BP requests arrive during a UCI build while a second UCI
+    request waits: SCL builds go first, the engine that waited longer first,
+    then two BP builds, then the aged UCI request, then the BP builds left."""
+    bench = Bench(dut, watchdog_cycles=20000, scheduler=True)
     await bench.start()
-    uci = [uci_request(1706, 8192, 10), uci_request(19, 400, 10), uci_request(500, 1024, 10)]
-    for trial, first in enumerate(uci):
+    rng = random.Random(23)
+    for trial, (first, second) in enumerate([(uci_request(1706, 8192, 10), uci_request(19, 400, 10)),
+                                             (uci_request(500, 1024, 10), uci_request(1013, 3001, 10))]):
         start = bench.cycle + 1
-        # a UCI build in progress when the decode requests arrive
         bench.request(first, start)
         while bench.open_build is None:
             await bench.step()
-        second = uci[(trial + 1) % len(uci)]
         bench.request(second, bench.cycle + 1)
-        cycle = bench.cycle + rng.randint(1, 8)
-        decode_count = 12
-        for index in range(decode_count):
-            k = rng.randint(36, 164)
-            log2n = rng.randint(max(6, k.bit_length()), 9)
-            target = DECODE_TARGETS[index % len(DECODE_TARGETS)]
-            bench.request(Request(JOB_DCI, log2n, k, rng.randint(k, 1024), target=target), cycle)
-            cycle += rng.choice([0, 1, 5])
+        arrivals = {CC_TARGET_SCL1: bench.cycle + 2, CC_TARGET_SCL0: bench.cycle + 5,
+                    CC_TARGET_BP: bench.cycle + 1}
+        counts = {CC_TARGET_SCL0: 2, CC_TARGET_SCL1: 2, CC_TARGET_BP: 4}
+        for target, count in counts.items():
+            for _ in range(count):
+                k = rng.randint(36, 164)
+                log2n = rng.randint(max(6, k.bit_length()), 9)
+                bench.request(Request(JOB_DCI, log2n, k, rng.randint(k, 1024), target=target),
+                              arrivals[target])
         await bench.run_until_idle()
         builds = [build for build in bench.builds if build.accepted >= start]
-        order = ["uci" if build.is_uci else "decode" for build in builds]
-        assert order == ["uci"] + ["decode"] * decode_count + ["uci"], (
-            f"trial {trial}: build order {order}")
+        names = {CC_TARGET_SCL0: "scl0", CC_TARGET_SCL1: "scl1", CC_TARGET_BP: "bp",
+                 CC_TARGET_UCI: "uci"}
+        order = [names[build.request.target] for build in builds]
+        expected = ["uci", "scl1", "scl0", "scl1", "scl0", "bp", "bp", "uci", "bp", "bp"]
+        assert order == expected, f"trial {trial}: build order {order}"
         for build in builds:
             check_build(build)
-    longest_uci = max(build.cycles for build in bench.builds if build.is_uci)
-    longest_wait = max(bench.decode_waits)
-    dut._log.info("longest decode wait %d cycles, longest UCI build %d cycles",
-                  longest_wait, longest_uci)
-    assert longest_wait <= longest_uci + 1, (
-        f"a decode request waited {longest_wait} cycles, longer than one build")
+
+
+async def load_run(dut, spacing, uci_count, seed):
+    """Both SCL engines raise a request every spacing cycles, or once their
+    last build is done if that is later, and BP raises its next request as
+    soon as the last one is taken, while UCI requests follow one another.
+    Returns the bench and the builds taken during each UCI wait."""
+    rng = random.Random(seed)
+    bench = Bench(dut, watchdog_cycles=uci_count * 4000 + 4000, scheduler=True)
+    await bench.start()
+    last_raise = {CC_TARGET_SCL0: -spacing, CC_TARGET_SCL1: -spacing // 2}
+    outstanding = {target: None for target in DECODE_TARGETS}
+    uci_left = uci_count
+    uci_next = 40
+    passed = []
+    uci_raised = None
+
+    def decode_request(target):
+        # N = 512 with a large K, the longest decode builds
+        k = rng.randint(120, 164)
+        return Request(JOB_DCI, 9, k, rng.randint(k, 1024), target=target)
+
+    while uci_left or bench.uci_current is not None or bench.open_build is not None:
+        cycle = bench.cycle + 1
+        done = {id(build) for build in bench.builds}
+        for target in DECODE_TARGETS:
+            request = outstanding[target]
+            if request is not None:
+                finished = any(build.request is request and id(build) in done
+                               for build in bench.builds[-3:])
+                taken = finished or (bench.open_build is not None
+                                     and bench.open_build.request is request)
+                if target == CC_TARGET_BP and taken:
+                    outstanding[target] = None
+                elif finished:
+                    outstanding[target] = None
+            if outstanding[target] is None and uci_left:
+                if target == CC_TARGET_BP or cycle >= last_raise[target] + spacing:
+                    request = decode_request(target)
+                    bench.request(request, cycle)
+                    outstanding[target] = request
+                    if target != CC_TARGET_BP:
+                        last_raise[target] = cycle
+        if uci_left and bench.uci_current is None and not bench.uci_queue and cycle >= uci_next:
+            A = rng.choice([rng.randint(12, 19), rng.randint(20, 1706)])
+            request = None
+            while request is None:
+                request = valid_request(A, rng.randint(A + 11, 8192), rng.randint(5, 10))
+            bench.request(request, cycle)
+            uci_raised = (request, len(bench.grants))
+            uci_left -= 1
+            uci_next = cycle + rng.randint(150, 400)
+        await bench.step()
+        if uci_raised and bench.open_build is not None and bench.open_build.request is uci_raised[0]:
+            passed.append(len(bench.grants) - 1 - uci_raised[1])
+            uci_raised = None
+    await bench.run_until_idle()
+    for build in bench.builds:
+        check_build(build)
+    return bench, passed
+
+
+@cocotb.test()
+async def test_uci_wait_long_scl_jobs(dut):
+    """Decode requests without a gap, SCL requests 800 cycles apart (D > 7T):
+    a UCI request waits at most five builds and 500 cycles, and its tables
+    are done within one UCI build after that."""
+    bench, passed = await load_run(dut, spacing=800, uci_count=12, seed=31)
+    assert len(bench.uci_waits) == 12 and len(passed) == 12
+    dut._log.info("UCI waits %s cycles, builds passed %s", bench.uci_waits, passed)
+    assert max(passed) <= UCI_WAIT_BUILDS, f"a UCI request waited for {max(passed)} builds"
+    assert max(bench.uci_waits) <= UCI_WAIT_CYCLES, (
+        f"a UCI request waited {max(bench.uci_waits)} cycles")
+    assert max(passed) >= 3, "the load never made a UCI request wait behind BP builds"
+    for build in bench.builds:
+        if build.is_uci:
+            assert build.cycles <= UCI_BUILD_CYCLES, f"{build.request}: {build.cycles} cycles"
+
+
+@cocotb.test()
+async def test_uci_wait_short_scl_jobs(dut):
+    """SCL requests 300 cycles apart (2T < D <= 7T): the wait stays within
+    3 + 2 ceil((W + 2T) / D) builds and T (5D + 4T) / (D - 2T) cycles."""
+    spacing = 300
+    bench, passed = await load_run(dut, spacing=spacing, uci_count=12, seed=37)
+    limit = DECODE_BUILD_CYCLES * (5 * spacing + 4 * DECODE_BUILD_CYCLES) / (
+        spacing - 2 * DECODE_BUILD_CYCLES)
+    dut._log.info("UCI waits %s cycles, builds passed %s, limit %.0f cycles",
+                  bench.uci_waits, passed, limit)
+    for wait, builds in zip(bench.uci_waits, passed):
+        assert wait < limit, f"a UCI request waited {wait} cycles"
+        allowed = 3 + 2 * -(-(wait + 2 * DECODE_BUILD_CYCLES) // spacing)
+        assert builds <= allowed, f"a UCI request waited {builds} builds in {wait} cycles"
 
 
 @cocotb.test()
