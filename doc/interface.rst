@@ -785,7 +785,7 @@ Code construction builds the tables of SCL jobs first, then those of BP jobs, an
 UCI jobs last, but a UCI job whose build has waited through two BP builds goes before the
 next BP build. A UCI job therefore waits a bounded number of builds while SCL jobs are
 long, which is the case at N = 512. SCL jobs shorter than about two builds can delay a UCI
-job's build until the SCL load stops, and its watchdog counts that wait.
+job's build until the SCL load stops.
 
 8. Software view
 ================

@@ -354,36 +354,41 @@ aged UCI request waits beside a BP request.
 Build waits
 -----------
 
-The waits in the following table are counted from the cycle a request is raised to the
-cycle it is taken, with T = 100 cycles as the longest build (``make test
-SELECT="codecon_budget"``) and D as the shortest time between two SCL build requests of one
-engine. The tables of a request are built at most T after it is taken.
+The waits in the following table are counted to the cycle a request is taken, from the cycle
+after its job is committed for SCL and from the cycle ``uci_cc_req_valid`` rises for UCI. A
+decode build takes at most T = 100 cycles (``make test SELECT="codecon_budget"``) and a UCI
+build at most U = 120 cycles (N = 1,024, ``UCI_BUILD_LIMIT`` of the unit's checker), each
+from the cycle it is taken to its done pulse. D is the shortest time between two SCL build
+requests of one engine. The tables of a request are complete at most T, or U for UCI, after
+it is taken.
 
-=================== ================================= ==========================================
-Request             Builds waited, at most            Cycles, at most
-=================== ================================= ==========================================
-SCL                 2                                 2T = 200
-UCI, D > 7T         5                                 5T = 500
-UCI, 2T < D <= 7T   3 + 2 ceil((W + 2T) / D)          W < T (5D + 4T) / (D - 2T)
-UCI, D <= 2T        no bound                          no bound
-=================== ================================= ==========================================
+====================== ======================================= ================================
+Request                Builds waited, at most                  Cycles, at most
+====================== ======================================= ================================
+SCL                    2                                       U + T = 220
+UCI, D >= 740          5                                       U + 4T = 520
+UCI, 2T < D < 740      3 + 2 ceil((W + U + T) / D)             W < (D (U + 4T) + 2T (U + T))
+                                                               / (D - 2T)
+UCI, D <= 2T           no bound                                no bound
+====================== ======================================= ================================
 
 An SCL request waits for the build in progress and for the other engine's SCL build if
 that request was raised first. Each engine has one next-job buffer and raises its next
 request only when the job in that buffer starts, which is after its build, so no third SCL
-request can pass.
+request can pass. A request appears on ``cc_req_*`` one cycle after its engine raises it,
+and a build taken in that cycle counts as the build in progress.
 
 A UCI request waits for the build in progress, for at most two BP builds and for the SCL
 builds taken before it. An SCL request that waits when the UCI request is raised was raised
-at most 2T earlier, and a later request of the same engine comes at least D after the one
-before, so each engine has at most ceil((W + 2T) / D) builds taken within a wait of W cycles.
-With W at most nT for n builds, the count and the closed form of the table follow. D is
-at least one build and the start of the job, and at least the shortest SCL job on the
-engine. SCL jobs of N = 512 take about 1,000 cycles, so for them D is above 7T. Short
-SCL jobs can bring D to 2T or below, and so can an abort, because a committed job that is
-cancelled frees its buffer once its build is done, without running. Two engines can then keep an SCL request waiting at
-every free port cycle, and an aged UCI request is taken only when that load stops, because
-it never goes before an SCL build.
+at most U + T earlier, and a later request of the same engine comes at least D after the one
+before, so each engine has at most ceil((W + U + T) / D) builds taken within a wait of W
+cycles. With W at most U + (n - 1) T for n builds, the count and the closed form of the
+table follow. D is at least one build and the start of the job, and at least the shortest
+SCL job on the engine. SCL jobs of N = 512 take about 1,000 cycles, so for them D is above
+740. Short SCL jobs can bring D to 2T or below, and so can an abort, because a committed job
+that is cancelled frees its buffer once its build is done, without running. Two engines can
+then keep an SCL request waiting at every free port cycle, and an aged UCI request is taken
+only when that load stops, because it never goes before an SCL build.
 
 9. tmg_scl
 ==========
@@ -568,6 +573,9 @@ following listing.
    output [1:0]             bp_job_term
    output [BP_ITER_W-1:0]   bp_job_iter_cap
    output [BP_SCALE_W-1:0]  bp_job_scale
+   output [E_W-1:0]         bp_job_e           // rate-matched length
+   output [BP_LIST_W-1:0]   bp_job_list        // BP_LIST, extra attempts allowed
+   output [BP_LIST_W-1:0]   bp_job_attempt     // first attempt to run
    input                    bp_res_valid
    output                   bp_res_ready
    input  [7:0]             bp_res_status
@@ -576,6 +584,7 @@ following listing.
    input  [BP_ITER_W-1:0]   bp_res_iters
    input  [BP_CLASS_W-1:0]  bp_res_class
    input  [PAYLOAD_W-1:0]   bp_res_payload
+   input  [BP_LIST_W-1:0]   bp_res_extra       // extra attempts run, or the failed attempt
    output                   bp_abort_pulse
 
 The SCL watchdogs live in the scheduler, one counter per engine. With a job accepted by SCL
@@ -584,6 +593,21 @@ of ``scl_abort_pulse`` and ``scl_wdog_pulse`` is high in cycle a + ``WDOG_SCL`` 
 the expiry. No expiry is taken while the job's ring is aborting. A BP store error is retried
 from memory and goes back to BP; an SCL store error or expiry is retried and goes back to the
 SCL queue, where either engine can take it, and BP is not run again.
+
+Every job keeps its ``BP_LIST`` (``J_BP_LIST_LSB``) and the attempt at which BP starts, 0
+when the job is read from memory the first time. A BP result of ``ST_ERR_ECC`` with
+``bp_res_extra`` = a sets that attempt to a, so the retry from memory resumes at attempt a.
+The record's ``BP_EXTRA`` (``Q_BP_EXTRA_LSB``) is set as the following table gives.
+
+=============================================== ==============================================
+Record                                          ``BP_EXTRA``
+=============================================== ==============================================
+Resolved by BP                                  ``bp_res_extra`` of that result
+BP miss, then SCL (an SCL retry included)       ``bp_res_extra`` of the miss
+Job without BP                                  0
+BP pass ended in a second store error           0
+``ABORTED``                                     0
+=============================================== ==============================================
 
 13. tmg_uci_enc
 ===============

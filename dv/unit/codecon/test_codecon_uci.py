@@ -16,7 +16,7 @@ UCI_BUILD_LIMIT = 1000
 DECODE_BUILD_CYCLES = 100
 UCI_BUILD_CYCLES = 120
 UCI_WAIT_BUILDS = 5
-UCI_WAIT_CYCLES = 5 * DECODE_BUILD_CYCLES
+UCI_WAIT_CYCLES = UCI_BUILD_CYCLES + 4 * DECODE_BUILD_CYCLES
 
 
 def valid_request(A, E, log2n):
@@ -247,9 +247,9 @@ async def load_run(dut, spacing, uci_count, seed):
 
 @cocotb.test()
 async def test_uci_wait_long_scl_jobs(dut):
-    """Decode requests without a gap, SCL requests 800 cycles apart (D > 7T):
-    a UCI request waits at most five builds and 500 cycles, and its tables
-    are done within one UCI build after that."""
+    """Decode requests without a gap, SCL requests 800 cycles apart (D of at
+    least 740): a UCI request waits at most five builds and U + 4T cycles, and
+    its tables are done within one UCI build after that."""
     bench, passed = await load_run(dut, spacing=800, uci_count=12, seed=31)
     assert len(bench.uci_waits) == 12 and len(passed) == 12
     dut._log.info("UCI waits %s cycles, builds passed %s", bench.uci_waits, passed)
@@ -264,17 +264,18 @@ async def test_uci_wait_long_scl_jobs(dut):
 
 @cocotb.test()
 async def test_uci_wait_short_scl_jobs(dut):
-    """SCL requests 300 cycles apart (2T < D <= 7T): the wait stays within
-    3 + 2 ceil((W + 2T) / D) builds and T (5D + 4T) / (D - 2T) cycles."""
+    """SCL requests 300 cycles apart (2T < D < 740): the wait stays within
+    3 + 2 ceil((W + U + T) / D) builds and (D (U + 4T) + 2T (U + T)) / (D - 2T)
+    cycles."""
     spacing = 300
     bench, passed = await load_run(dut, spacing=spacing, uci_count=12, seed=37)
-    limit = DECODE_BUILD_CYCLES * (5 * spacing + 4 * DECODE_BUILD_CYCLES) / (
-        spacing - 2 * DECODE_BUILD_CYCLES)
+    t, u = DECODE_BUILD_CYCLES, UCI_BUILD_CYCLES
+    limit = (spacing * (u + 4 * t) + 2 * t * (u + t)) / (spacing - 2 * t)
     dut._log.info("UCI waits %s cycles, builds passed %s, limit %.0f cycles",
                   bench.uci_waits, passed, limit)
     for wait, builds in zip(bench.uci_waits, passed):
         assert wait < limit, f"a UCI request waited {wait} cycles"
-        allowed = 3 + 2 * -(-(wait + 2 * DECODE_BUILD_CYCLES) // spacing)
+        allowed = 3 + 2 * -(-(wait + u + t) // spacing)
         assert builds <= allowed, f"a UCI request waited {builds} builds in {wait} cycles"
 
 
