@@ -107,9 +107,7 @@ formal-task/%:
 # file or the merge script is missing or a point not excluded is unhit.
 COV_OUT        := build/coverage
 COV_TARGET     := 90
-# Runs tagged coverage_stop stop on a checker on the coverage simulator and
-# not on the simulator (known issues of README.md), so they are left out.
-COV_SELECT     ?= --group unit --exclude-tag long --exclude-tag coverage_stop
+COV_SELECT     ?= --group unit --exclude-tag long
 COV_TOP_RUNS   ?= top_random_s1 top_occasion top_uci
 COV_JOBS       ?= $(JOBS)
 COV_EXCLUSIONS := dv/coverage/exclusions.txt

@@ -71,6 +71,9 @@ module tmg_bsched (
     bp_job_term,
     bp_job_iter_cap,
     bp_job_scale,
+    bp_job_e,
+    bp_job_list,
+    bp_job_attempt,
     bp_res_valid,
     bp_res_ready,
     bp_res_status,
@@ -79,6 +82,7 @@ module tmg_bsched (
     bp_res_iters,
     bp_res_class,
     bp_res_payload,
+    bp_res_extra,
     bp_abort_pulse
 );
 
@@ -177,6 +181,9 @@ module tmg_bsched (
   output wire [1:0] bp_job_term;
   output wire [BP_ITER_W-1:0] bp_job_iter_cap;
   output wire [BP_SCALE_W-1:0] bp_job_scale;
+  output wire [E_W-1:0] bp_job_e;
+  output wire [BP_LIST_W-1:0] bp_job_list;
+  output wire [BP_LIST_W-1:0] bp_job_attempt;
   input wire bp_res_valid;
   output wire bp_res_ready;
   input wire [STATUS_W-1:0] bp_res_status;
@@ -185,6 +192,7 @@ module tmg_bsched (
   input wire [BP_ITER_W-1:0] bp_res_iters;
   input wire [BP_CLASS_W-1:0] bp_res_class;
   input wire [PAYLOAD_W-1:0] bp_res_payload;
+  input wire [BP_LIST_W-1:0] bp_res_extra;
   output wire bp_abort_pulse;
 
   integer                       slot;
@@ -210,6 +218,9 @@ module tmg_bsched (
   reg     [                1:0] term_reg            [0:SLOTS-1];
   reg     [      BP_ITER_W-1:0] iter_cap_reg        [0:SLOTS-1];
   reg     [     BP_SCALE_W-1:0] scale_reg           [0:SLOTS-1];
+  reg     [      BP_LIST_W-1:0] bp_list_reg         [0:SLOTS-1];
+  reg     [      BP_LIST_W-1:0] attempt_reg         [0:SLOTS-1];
+  reg     [      BP_LIST_W-1:0] bp_extra_reg        [0:SLOTS-1];
   reg     [       STATUS_W-1:0] status_reg          [0:SLOTS-1];
   reg     [          SLOTS-1:0] status_load;
   reg     [       STATUS_W-1:0] status_value        [0:SLOTS-1];
@@ -368,6 +379,7 @@ module tmg_bsched (
       term_reg[alloc_slot]      <= job_data[J_TERM_LSB+:2];
       iter_cap_reg[alloc_slot]  <= job_data[J_BP_ITER_LSB+:BP_ITER_W];
       scale_reg[alloc_slot]     <= job_data[J_BP_SCALE_LSB+:BP_SCALE_W];
+      bp_list_reg[alloc_slot]   <= job_data[J_BP_LIST_LSB+:BP_LIST_W];
     end
   end
 
@@ -518,22 +530,30 @@ module tmg_bsched (
   // ===========================================================================
   // Code construction
   // ===========================================================================
-  // One build at a time. Among the engines whose committed job waits for
-  // tables, the oldest job is granted the port. Every later job is younger
-  // than a waiting one, so a wait is bounded by the older jobs present.
-  reg                cc_busy_reg;
+  // One build at a time. SCL builds go first, the engine that has waited
+  // longer first and the older job on a tie, and BP builds next. The request
+  // register picks again every cycle until code construction takes it, so
+  // an SCL request replaces a BP request that is still waiting, and the next
+  // request is ready in the cycle the build in progress ends.
   reg                cc_valid_reg;
   reg  [        1:0] cc_owner_reg;
+  reg                build_busy_reg;
+  reg  [        1:0] build_owner_reg;
+  reg  [ENGINES-1:0] scl_first_reg;
+  reg  [ENGINES-1:0] scl_first_next;
   wire [ENGINES-1:0] scl_cc_want;
-  wire [ENGINES-1:0] scl_cc_pick;
   wire               bp_cc_want;
-  wire               bp_cc_pick;
+  wire [ENGINES-1:0] scl_cc_left;
+  wire               bp_cc_left;
+  wire [ENGINES-1:0] scl_cc_grant;
+  wire               bp_cc_grant;
   wire [ SLOT_W-1:0] scl0_cc_slot;
   wire [ SLOT_W-1:0] scl1_cc_slot;
   wire               scl0_over_scl1;
-  wire               scl0_over_bp;
-  wire               scl1_over_bp;
-  wire               cc_grant;
+  wire               scl0_first;
+  wire               pick_scl0;
+  wire               pick_scl1;
+  wire               pick_bp;
   wire               cc_fire;
   wire               cc_done;
   reg  [ SLOT_W-1:0] cc_slot;
@@ -549,38 +569,51 @@ module tmg_bsched (
     end
   endfunction
 
+  assign cc_fire = cc_valid_reg && cc_req_ready;
+  assign cc_done = cc_done_pulse && build_busy_reg;
+  assign scl_cc_grant[0] = cc_fire && (cc_owner_reg == CC_TARGET_SCL);
+  assign scl_cc_grant[1] = cc_fire && (cc_owner_reg == CC_TARGET_SCL1);
+  assign bp_cc_grant = cc_fire && (cc_owner_reg == CC_TARGET_BP);
+
+  // Requests still open after this cycle's grant
+  assign scl_cc_left = scl_cc_want & ~scl_cc_grant;
+  assign bp_cc_left = bp_cc_want && !bp_cc_grant;
+
+  // Which SCL engine has waited longer; 2'b00 on a tie
+  always @(*) begin
+    case (scl_cc_want)
+      2'b01:   scl_first_next = 2'b01;
+      2'b10:   scl_first_next = 2'b10;
+      2'b11:   scl_first_next = scl_first_reg;
+      default: scl_first_next = 2'b00;
+    endcase
+  end
+
   assign scl0_cc_slot = scl_commit_slot[0+:SLOT_W];
   assign scl1_cc_slot = scl_commit_slot[SLOT_W+:SLOT_W];
   assign scl0_over_scl1 = older(scl0_cc_slot, scl1_cc_slot, age_order);
-  assign scl0_over_bp = older(scl0_cc_slot, bp_commit_slot_reg, age_order);
-  assign scl1_over_bp = older(scl1_cc_slot, bp_commit_slot_reg, age_order);
-
-  // The committed slots differ, so each pair has one older member
-  assign scl_cc_pick[0] = scl_cc_want[0] && (!bp_cc_want || scl0_over_bp)
-                       && (!scl_cc_want[1] || scl0_over_scl1);
-  assign scl_cc_pick[1] = scl_cc_want[1] && (!bp_cc_want || scl1_over_bp)
-                       && (!scl_cc_want[0] || !scl0_over_scl1);
-  assign bp_cc_pick = bp_cc_want && (!scl_cc_want[0] || !scl0_over_bp)
-                   && (!scl_cc_want[1] || !scl1_over_bp);
-  assign cc_grant = !cc_busy_reg && ((scl_cc_pick != 2'b00) || bp_cc_pick);
-  assign cc_fire = cc_valid_reg && cc_req_ready;
-  assign cc_done = cc_done_pulse && cc_busy_reg;
+  assign scl0_first = scl_first_reg[0] || ((scl_first_reg == 2'b00) && scl0_over_scl1);
+  assign pick_scl0 = scl_cc_left[0] && (!scl_cc_left[1] || scl0_first);
+  assign pick_scl1 = scl_cc_left[1] && !pick_scl0;
+  assign pick_bp = bp_cc_left && (scl_cc_left == 2'b00);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cc_busy_reg  <= 1'b0;
-      cc_valid_reg <= 1'b0;
-      cc_owner_reg <= CC_TARGET_SCL;
+      cc_valid_reg    <= 1'b0;
+      cc_owner_reg    <= CC_TARGET_SCL;
+      build_busy_reg  <= 1'b0;
+      build_owner_reg <= CC_TARGET_SCL;
+      scl_first_reg   <= 2'b00;
     end else begin
-      if (cc_grant) begin
-        cc_busy_reg <= 1'b1;
-        cc_valid_reg <= 1'b1;
-        cc_owner_reg <= bp_cc_pick ? CC_TARGET_BP : scl_cc_pick[1] ? CC_TARGET_SCL1 : CC_TARGET_SCL;
-      end else if (cc_fire) begin
-        cc_valid_reg <= 1'b0;
-      end
+      scl_first_reg <= scl_first_next;
+      cc_valid_reg  <= pick_scl0 || pick_scl1 || pick_bp;
+      cc_owner_reg  <= pick_scl0 ? CC_TARGET_SCL : pick_scl1 ? CC_TARGET_SCL1 : CC_TARGET_BP;
       if (cc_done) begin
-        cc_busy_reg <= 1'b0;
+        build_busy_reg <= 1'b0;
+      end
+      if (cc_fire) begin
+        build_busy_reg  <= 1'b1;
+        build_owner_reg <= cc_owner_reg;
       end
     end
   end
@@ -653,8 +686,8 @@ module tmg_bsched (
           .committed_ended(ended_reg[commit_slot]),
           .committed_ready(scl_committed_ready[engine]),
           .cc_want        (scl_cc_want[engine]),
-          .cc_grant       (cc_grant && scl_cc_pick[engine]),
-          .cc_done        (cc_done && (cc_owner_reg == CC_TARGET)),
+          .cc_grant       (scl_cc_grant[engine]),
+          .cc_done        (cc_done && (build_owner_reg == CC_TARGET)),
           .job_valid      (scl_offer[engine]),
           .job_ready      (scl_job_ready[engine]),
           .discard_pulse  (scl_next_discard_pulse[engine]),
@@ -718,6 +751,8 @@ module tmg_bsched (
         word[Q_ENGINE_LSB+:2] = ENGINE_CODE;
         word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[run_slot];
         word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[run_slot];
+        word[Q_BP_EXTRA_LSB+:BP_LIST_W] = (status == ST_ABORTED) ? {BP_LIST_W{1'b0}}
+                                                                 : bp_extra_reg[run_slot];
         word[Q_RETRIED_LSB] = retried_reg[run_slot];
         word[Q_METRIC_LSB+:PM_W] = found ? scl_res_metric[engine*PM_W+:PM_W] : {PM_W{1'b0}};
         word[Q_PAYLOAD_LSB+:PAYLOAD_W] = found ? scl_res_payload[engine*PAYLOAD_W+:PAYLOAD_W]
@@ -764,8 +799,8 @@ module tmg_bsched (
       .committed_ended(ended_reg[bp_commit_slot_reg]),
       .committed_ready(bp_committed_ready),
       .cc_want        (bp_cc_want),
-      .cc_grant       (cc_grant && bp_cc_pick),
-      .cc_done        (cc_done && (cc_owner_reg == CC_TARGET_BP)),
+      .cc_grant       (bp_cc_grant),
+      .cc_done        (cc_done && (build_owner_reg == CC_TARGET_BP)),
       .job_valid      (bp_offer_reg),
       .job_ready      (bp_job_ready),
       .discard_pulse  (bp_next_discard_pulse),
@@ -790,6 +825,9 @@ module tmg_bsched (
   assign bp_job_term = term_reg[bp_commit_slot_reg];
   assign bp_job_iter_cap = iter_cap_reg[bp_commit_slot_reg];
   assign bp_job_scale = scale_reg[bp_commit_slot_reg];
+  assign bp_job_e = e_reg[bp_commit_slot_reg];
+  assign bp_job_list = bp_list_reg[bp_commit_slot_reg];
+  assign bp_job_attempt = attempt_reg[bp_commit_slot_reg];
 
   // ===========================================================================
   // Output turn
@@ -833,11 +871,12 @@ module tmg_bsched (
   // Results
   // ===========================================================================
   // Engine results leave in their turn. Other results leave from the lowest
-  // slot whose job has ended and whose table build, if any, has finished. A job in rate recovery, or whose start is still offered,
-  // holds its result until the done, so no LLR read of a reported job is
-  // left in flight. An offer is never withdrawn, so an aborted job still
-  // reads its buffer. BP_ITERS and BP_CLASS report the job's finished BP
-  // pass, if any.
+  // slot whose job has ended and whose table build, if any, has finished. A
+  // job in rate recovery, or whose start is still offered, holds its result
+  // until the done, so no LLR read of a reported job is left in flight. An
+  // offer is never withdrawn, so an aborted job still reads its buffer.
+  // BP_ITERS, BP_CLASS and BP_EXTRA report the job's finished BP pass, if
+  // any, and an aborted record has BP_EXTRA 0.
   reg                        res_valid_reg;
   reg  [       RESULT_W-1:0] res_data_reg;
   reg  [       RESULT_W-1:0] res_data_next;
@@ -902,6 +941,7 @@ module tmg_bsched (
     bp_word[Q_ENGINE_LSB+:2] = ENG_BP;
     bp_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_found ? bp_res_iters : bp_iters_reg[bp_run_slot_reg];
     bp_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_found ? bp_res_class : bp_class_reg[bp_run_slot_reg];
+    bp_word[Q_BP_EXTRA_LSB+:BP_LIST_W] = bp_found ? bp_res_extra : {BP_LIST_W{1'b0}};
     bp_word[Q_RETRIED_LSB] = retried_reg[bp_run_slot_reg];
     bp_word[Q_PAYLOAD_LSB+:PAYLOAD_W] = bp_found ? bp_res_payload : {PAYLOAD_W{1'b0}};
 
@@ -912,6 +952,8 @@ module tmg_bsched (
     ended_word[Q_ENGINE_LSB+:2] = ENG_NONE;
     ended_word[Q_BP_ITERS_LSB+:BP_ITER_W] = bp_iters_reg[ended_slot];
     ended_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_class_reg[ended_slot];
+    ended_word[Q_BP_EXTRA_LSB+:BP_LIST_W] = (status_reg[ended_slot] == ST_ABORTED)
+        ? {BP_LIST_W{1'b0}} : bp_extra_reg[ended_slot];
     ended_word[Q_RETRIED_LSB] = retried_reg[ended_slot];
   end
 
@@ -978,7 +1020,8 @@ module tmg_bsched (
     end
   end
 
-  // BP pass fields, cleared at intake and set by a miss
+  // BP pass fields, cleared at intake and set by a miss. A BP store error
+  // keeps the attempt whose reload failed, and the retry resumes there.
   always @(posedge clk) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (status_load[slot]) begin
@@ -987,9 +1030,14 @@ module tmg_bsched (
       if (job_accept && free_first[slot]) begin
         bp_iters_reg[slot] <= {BP_ITER_W{1'b0}};
         bp_class_reg[slot] <= BPC_NOT_RUN;
+        bp_extra_reg[slot] <= {BP_LIST_W{1'b0}};
+        attempt_reg[slot]  <= {BP_LIST_W{1'b0}};
       end else if (bp_miss && bp_run_hot[slot]) begin
         bp_iters_reg[slot] <= bp_res_iters;
         bp_class_reg[slot] <= bp_res_class;
+        bp_extra_reg[slot] <= bp_res_extra;
+      end else if (bp_retry && bp_run_hot[slot]) begin
+        attempt_reg[slot] <= bp_res_extra;
       end
     end
   end

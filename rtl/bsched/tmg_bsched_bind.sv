@@ -75,12 +75,15 @@ bind tmg_bsched tmg_bsched_chk u_bsched_chk (
       bp_job_rnti,
       bp_job_term,
       bp_job_iter_cap,
-      bp_job_scale
+      bp_job_scale,
+      bp_job_e,
+      bp_job_list,
+      bp_job_attempt
     }),
     .bp_res_valid(bp_res_valid),
     .bp_res_ready(bp_res_ready),
     .bp_res_status(bp_res_status),
-    .bp_res_payload({bp_res_found, bp_res_rnti_idx, bp_res_iters, bp_res_class, bp_res_payload}),
+    .bp_res_payload({bp_res_found, bp_res_rnti_idx, bp_res_iters, bp_res_class, bp_res_extra, bp_res_payload}),
     .bp_abort_pulse(bp_abort_pulse),
     .bp_next_discard_pulse(bp_next_discard_pulse),
     .scl_next_discard_pulse(scl_next_discard_pulse),

@@ -45,11 +45,11 @@ module tmg_bsched_chk (
     input wire         bp_job_valid,
     input wire         bp_job_ready,
     input wire [  2:0] bp_job_slot,
-    input wire [ 98:0] bp_job_payload,
+    input wire [116:0] bp_job_payload,
     input wire         bp_res_valid,
     input wire         bp_res_ready,
     input wire [  7:0] bp_res_status,
-    input wire [155:0] bp_res_payload,
+    input wire [157:0] bp_res_payload,
     input wire         bp_abort_pulse,
     input wire         bp_next_discard_pulse,
     input wire [  1:0] scl_next_discard_pulse,
@@ -121,9 +121,11 @@ module tmg_bsched_chk (
   logic [ TABLES-1:0] tables;
   logic [        2:0] table_slot       [0:TABLES-1];
   logic [ TABLES-1:0] wanting;
-  logic [ TABLES-1:0] wanting_last;
-  logic [        2:0] wanting_slot_last[0:TABLES-1];
-  logic               cc_valid_last;
+  logic [ TABLES-1:0] cc_granted;
+  logic [ TABLES-1:0] waiting_last;
+  logic [STAMP_W-1:0] cycle;
+  logic [STAMP_W-1:0] wait_since       [0:TABLES-1];
+  logic               cc_scl_first;
   logic [  LANES-1:0] scl_busy;
   logic [        2:0] scl_slot         [ 0:LANES-1];
   logic [  LANES-1:0] scl_expired;
@@ -161,7 +163,6 @@ module tmg_bsched_chk (
   logic [  LANES-1:0] scl_able;
   logic [  LANES-1:0] pick_expected;
   logic [        1:0] kind_expected;
-  logic               cc_oldest;
   logic [        2:0] engine_res_valid;
   logic [        2:0] engine_res_ready;
   logic [        1:0] passed_by        [       0:2];
@@ -206,6 +207,7 @@ module tmg_bsched_chk (
   assign offered = rr_start_valid ? (8'd1 << rr_start_slot) : 8'd0;
   assign cc_target = cc_req_payload[34:33];
   assign wanting = committed & ~requested;
+  assign cc_granted = cc_fire ? (TABLES'(1) << table_of(cc_target)) : '0;
   assign engine_res_valid = {bp_res_valid, scl_res_valid};
   assign engine_res_ready = {bp_res_ready, scl_res_ready};
 
@@ -283,18 +285,19 @@ module tmg_bsched_chk (
     end
   end
 
-  // The table request that rises goes to the oldest job among the engines
-  // that waited for tables in the cycle before
+  // An SCL request names the engine that has waited longer, the older job on
+  // a tie. The request register reads the waits of the cycle before.
   always_comb begin
-    cc_oldest = wanting_last[table_of(cc_target)];
-    for (int other = 0; other < TABLES; other++) begin
-      if ((other != table_of(
-              cc_target
-          )) && wanting_last[other] &&
-              (slot_stamp[wanting_slot_last[other]] < slot_stamp[wanting_slot_last[table_of(
-              cc_target
-          )]]))
-        cc_oldest = 1'b0;
+    int own;
+    int other;
+    own = table_of(cc_target);
+    other = 1 - own;
+    cc_scl_first = 1'b1;
+    if ((own < LANES) && waiting_last[other]) begin
+      if (wait_since[other] < wait_since[own]) cc_scl_first = 1'b0;
+      if ((wait_since[other] == wait_since[own])
+          && (slot_stamp[committed_slot[other]] < slot_stamp[committed_slot[own]]))
+        cc_scl_first = 1'b0;
     end
   end
 
@@ -318,10 +321,10 @@ module tmg_bsched_chk (
   end
 
   always_ff @(posedge clk) begin
-    wanting_last  <= wanting;
-    cc_valid_last <= cc_req_valid;
+    waiting_last <= wanting & ~cc_granted;
+    cycle <= cycle + 1'b1;
     for (int engine = 0; engine < TABLES; engine++) begin
-      wanting_slot_last[engine] <= committed_slot[engine];
+      if (!wanting[engine]) wait_since[engine] <= cycle + 1'b1;
     end
     if (!rst_n) begin
       owned          <= '0;
@@ -338,8 +341,8 @@ module tmg_bsched_chk (
       scl_guard      <= '0;
       bp_busy        <= 1'b0;
       stamp          <= '0;
-      wanting_last   <= '0;
-      cc_valid_last  <= 1'b0;
+      waiting_last   <= '0;
+      cycle          <= '0;
       for (int slot = 0; slot < 8; slot++) begin
         passes[slot] <= '0;
         starts[slot] <= '0;
@@ -375,21 +378,21 @@ module tmg_bsched_chk (
         requested[TABLE_BP]      <= 1'b0;
         committed_slot[TABLE_BP] <= index_of(bp_commit_choice);
       end
-      if (cc_req_valid) begin
+      if (cc_fire) begin
         requested[table_of(cc_target)] <= 1'b1;
       end
 
-      // Tables
+      // Tables: the next build can be taken in the cycle the last one ends
+      if (cc_done_pulse) begin
+        cc_open              <= 1'b0;
+        tables[cc_table]     <= 1'b1;
+        table_slot[cc_table] <= cc_slot;
+      end
       if (cc_fire) begin
         cc_open                     <= 1'b1;
         cc_table                    <= 2'(table_of(cc_target));
         cc_slot                     <= committed_slot[table_of(cc_target)];
         tables[table_of(cc_target)] <= 1'b0;
-      end
-      if (cc_done_pulse) begin
-        cc_open              <= 1'b0;
-        tables[cc_table]     <= 1'b1;
-        table_slot[cc_table] <= cc_slot;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         scl_guard[lane] <= scl_job_fire[lane] || scl_next_discard_pulse[lane];
@@ -470,10 +473,16 @@ module tmg_bsched_chk (
       {rr_done_slot, rr_done_err, rr_done_all_zero}
   ));
 
+  // A waiting BP request can be replaced by an SCL request
   a_cc_req_held :
-  assert property (@(posedge clk) cc_req_valid && !cc_req_ready |=> cc_req_valid && $stable(
-      cc_req_payload
-  ));
+  assert property (@(posedge clk)
+      cc_req_valid && !cc_req_ready && (cc_target != CC_TARGET_BP)
+      |=> cc_req_valid && $stable(cc_req_payload));
+
+  a_cc_req_bp_held :
+  assert property (@(posedge clk)
+      cc_req_valid && !cc_req_ready && (cc_target == CC_TARGET_BP)
+      |=> cc_req_valid && ($stable(cc_req_payload) || (cc_target != CC_TARGET_BP)));
 
   a_bp_job_held :
   assert property (@(posedge clk) bp_job_valid && !bp_job_ready |=> bp_job_valid && $stable(
@@ -548,6 +557,12 @@ module tmg_bsched_chk (
       res_valid && (res_engine == ENG_BP) |-> (res_data[Q_METRIC_LSB+:10] == 10'd0)
       && ((res_status == ST_OK) ? (res_class == BPC_RESOLVED) : (res_class == BPC_NOT_RUN)));
 
+  // BP_EXTRA names extra attempts of a finished BP pass only
+  a_result_bp_extra :
+  assert property (@(posedge clk)
+      res_valid && ((res_status == ST_ABORTED) || ((res_engine == ENG_BP) && (res_status != ST_OK)))
+      |-> (res_data[Q_BP_EXTRA_LSB+:BP_LIST_W] == '0));
+
   a_result_watchdog_scl :
   assert property (@(posedge clk)
       res_valid && (res_status == ST_ERR_WATCHDOG)
@@ -560,7 +575,7 @@ module tmg_bsched_chk (
   // Code construction and engines
   // ===========================================================================
   a_cc_one_open :
-  assert property (@(posedge clk) cc_fire |-> !cc_open);
+  assert property (@(posedge clk) cc_fire |-> !cc_open || cc_done_pulse);
 
   a_cc_done_expected :
   assert property (@(posedge clk) cc_done_pulse |-> cc_open);
@@ -570,21 +585,31 @@ module tmg_bsched_chk (
       cc_req_valid |-> (cc_target == CC_TARGET_SCL) || (cc_target == CC_TARGET_SCL1)
       || (cc_target == CC_TARGET_BP));
 
-  // Tables are built only for a committed job, oldest job first, and the port
-  // never idles while a committed job waits for them
+  // Tables are requested only for a committed job that waits for them, a
+  // request is offered whenever one waits, SCL builds go before BP builds,
+  // and the SCL engine that has waited longer goes first
   a_cc_committed :
-  assert property (@(posedge clk) cc_req_valid |-> committed[table_of(cc_target)]);
-
-  a_cc_oldest_first :
-  assert property (@(posedge clk) cc_req_valid && !cc_valid_last |-> cc_oldest);
+  assert property (@(posedge clk) cc_req_valid |-> waiting_last[table_of(cc_target)]);
 
   a_cc_no_idle :
-  assert property (@(posedge clk) !cc_req_valid && !cc_open && (wanting != '0) |=> cc_req_valid);
+  assert property (@(posedge clk) (waiting_last != '0) |-> cc_req_valid);
+
+  a_cc_scl_before_bp :
+  assert property (@(posedge clk)
+      cc_req_valid && (cc_target == CC_TARGET_BP) |-> (waiting_last[LANES-1:0] == '0));
+
+  a_cc_scl_order :
+  assert property (@(posedge clk) cc_req_valid |-> cc_scl_first);
 
   a_bp_job_tables :
   assert property (@(posedge clk)
       bp_job_fire |-> tables[TABLE_BP] && (bp_job_slot == table_slot[TABLE_BP])
       && filled[bp_job_slot] && owned[bp_job_slot] && !bp_busy);
+
+  // A BP pass read from memory once starts at the first attempt
+  a_bp_first_attempt :
+  assert property (@(posedge clk)
+      bp_job_fire && (starts[bp_job_slot] == 2'd1) |-> (bp_job_payload[BP_LIST_W-1:0] == '0));
 
   a_bp_discard_full :
   assert property (@(posedge clk) bp_next_discard_pulse |-> tables[TABLE_BP] && !bp_job_valid);
@@ -610,28 +635,41 @@ module tmg_bsched_chk (
       bp_job_fire |-> !(scl_busy[0] && (scl_slot[0] == bp_job_slot))
       && !(scl_busy[1] && (scl_slot[1] == bp_job_slot)));
 
+  // The held offers and results are compared with per-lane copies and not
+  // with $stable, because the coverage simulator keeps one $stable copy for
+  // both lanes of this loop and compares lane 1 with lane 0's last value.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [JOB_PAYLOAD_W-1:0] job_payload;
     logic [RES_PAYLOAD_W-1:0] result_payload;
     logic [              2:0] job_slot;
+    logic                     job_waited;
+    logic [JOB_PAYLOAD_W+2:0] job_last;
+    logic                     result_waited;
+    logic [RES_PAYLOAD_W-1:0] result_last;
 
     assign job_payload = scl_job_payload[JOB_PAYLOAD_W*lane+:JOB_PAYLOAD_W];
     assign result_payload = scl_res_payload[RES_PAYLOAD_W*lane+:RES_PAYLOAD_W];
     assign job_slot = scl_job_slot[3*lane+:3];
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        job_waited    <= 1'b0;
+        result_waited <= 1'b0;
+      end else begin
+        job_waited    <= scl_job_valid[lane] && !scl_job_ready[lane];
+        result_waited <= scl_res_valid[lane] && !scl_res_ready[lane];
+      end
+      job_last    <= {job_slot, job_payload};
+      result_last <= result_payload;
+    end
+
     a_scl_job_held :
     assert property (@(posedge clk)
-        scl_job_valid[lane] && !scl_job_ready[lane]
-        |=> scl_job_valid[lane] && $stable(
-        {job_slot, job_payload}
-    ));
+        job_waited |-> scl_job_valid[lane] && ({job_slot, job_payload} == job_last));
 
     a_scl_res_held :
     assert property (@(posedge clk)
-        scl_res_valid[lane] && !scl_res_ready[lane]
-        |=> scl_res_valid[lane] && $stable(
-        result_payload
-    ));
+        result_waited |-> scl_res_valid[lane] && (result_payload == result_last));
 
     // An engine starts only the job committed to it, on the tables built for
     // that very job

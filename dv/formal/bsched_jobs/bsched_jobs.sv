@@ -172,6 +172,9 @@ module bsched_jobs #(
       .bp_job_term           (),
       .bp_job_iter_cap       (),
       .bp_job_scale          (),
+      .bp_job_e              (),
+      .bp_job_list           (),
+      .bp_job_attempt        (),
       .bp_res_valid          (bp_res_valid),
       .bp_res_ready          (bp_res_ready),
       .bp_res_status         (bp_res_status),
@@ -180,6 +183,7 @@ module bsched_jobs #(
       .bp_res_iters          (6'd1),
       .bp_res_class          (BPC_RESOLVED),
       .bp_res_payload        ('0),
+      .bp_res_extra          (2'd0),
       .bp_abort_pulse        (bp_abort_pulse)
   );
 
@@ -266,8 +270,8 @@ module bsched_jobs #(
       if (job_fire) outstanding[job_ring][job_rob] <= 1'b1;
       if (rr_start_fire) fetching[rr_start_slot] <= 1'b1;
       if (rr_done_valid) fetching[rr_done_slot] <= 1'b0;
-      if (cc_fire) cc_open <= 1'b1;
       if (cc_done_pulse) cc_open <= 1'b0;
+      if (cc_fire) cc_open <= 1'b1;
       stall <= (res_valid && !res_ready) ? stall + 1'b1 : '0;
 
       // SCL runs: age counts from the cycle after the engine takes the job
@@ -322,6 +326,7 @@ module bsched_jobs #(
       assume (rr_done_index == 3'(rr_done_slot) && rr_done_index < 3'(SLOTS));
       if (rr_done_valid) assume (fetching[rr_done_slot]);
       if (cc_done_pulse) assume (cc_open);
+      if (cc_req_ready) assume (!cc_open || cc_done_pulse);
       assume (wdog_scl <= 20'(WDOG_MAX));
       for (int lane = 0; lane < LANES; lane++) begin
         if (scl_res_valid[lane]) assume (scl_busy[lane] && !scl_job_fire[lane]);
@@ -589,6 +594,18 @@ module bsched_jobs #(
     building = commit_valid_of & cc_sent_of & ~built_of;
   end
 
+  // The table request names an engine whose committed job waits for tables
+  logic cc_offer_waiting;
+
+  always_comb begin
+    cc_offer_waiting = !dut.cc_valid_reg;
+    for (int engine = 0; engine < 3; engine++) begin
+      if (dut.cc_valid_reg && dut.cc_owner_reg == target_of[engine]
+          && commit_valid_of[engine] && !cc_sent_of[engine])
+        cc_offer_waiting = 1'b1;
+    end
+  end
+
   // Every slot index held with its valid names a slot of the build
   logic slots_in_range;
 
@@ -667,10 +684,10 @@ module bsched_jobs #(
       s_age_order : assert (age_order);
       s_offer_built : assert ((job_valid_of & ~(commit_valid_of & built_of & cc_sent_of)) == '0);
       s_built_sent : assert ((built_of & ~cc_sent_of) == '0);
-      s_cc_open : assert (!cc_open || (dut.cc_busy_reg && !dut.cc_valid_reg));
-      s_cc_valid : assert (!dut.cc_valid_reg || (dut.cc_busy_reg && !cc_open));
+      s_cc_open : assert (cc_open == dut.build_busy_reg);
+      s_cc_valid : assert (cc_offer_waiting);
       s_cc_building : assert ($countones(building) <= 1);
-      s_cc_busy : assert (dut.cc_busy_reg == (building != '0));
+      s_cc_busy : assert (dut.build_busy_reg == (building != '0));
       s_places_apart : assert (places_apart);
       s_places_owned : assert (places_owned);
       s_owned : assert (owned == dut.busy_reg);

@@ -67,6 +67,7 @@ J_FIELDS = {
     "term": (52, 2), "rnti_cnt": (54, 3), "rnti": (57, 64), "occ_start": (121, 1),
     "occ_cnt": (122, 6), "link": (128, 1), "cce": (129, 8), "agg": (137, 5),
     "in_addr": (142, 40), "link_addr": (182, 40), "out_addr": (222, 40), "index": (262, 10),
+    "bp_list": (272, 2),
 }
 
 # Result bus fields (tmg_defs.vh Q_*)
@@ -74,7 +75,7 @@ Q_FIELDS = {
     "ring": (0, 1), "rob": (1, 4), "status": (5, 8), "found": (13, 1), "follower": (14, 1),
     "rnti_idx": (15, 2), "rnti": (17, 16), "engine": (33, 2), "bp_iters": (35, 6),
     "bp_class": (41, 3), "retried": (44, 1), "metric": (45, 10), "leader": (55, 10),
-    "payload": (65, 144),
+    "payload": (65, 144), "bp_extra": (209, 2),
 }
 
 
@@ -106,6 +107,7 @@ class Pass:
     scl_cycles: int = 40
     bp_iters: int = 0
     bp_class: int = BPC_UNCONVERGED
+    bp_extra: int = 0         # extra attempts run, or the attempt of a store error
     rnti_idx: int = 0
     metric: int = 0
     payload: int = 0
@@ -124,6 +126,7 @@ class Job:
     link: int
     passes: list
     bp_en: int = 0
+    bp_list: int = 0
     term: int = 0
     iter_cap: int = 1
     scale: int = 1
@@ -139,6 +142,8 @@ class Job:
     runs: list = field(default_factory=list)
     bp_iters: int = 0
     bp_class: int = BPC_NOT_RUN
+    bp_extra: int = 0
+    bp_resume: int = 0
     bp_starts: int = 0
     scl_starts: int = 0
     natural: dict = None
@@ -179,6 +184,7 @@ class Job:
             "bp_iter": self.iter_cap, "bp_scale": self.scale, "term": self.term,
             "rnti_cnt": len(self.rntis), "rnti": rnti, "link": self.link,
             "in_addr": self.in_addr, "link_addr": self.link_addr, "index": self.number % 1024,
+            "bp_list": self.bp_list,
         }, J_FIELDS)
 
     def enter_queue(self, cycle):
@@ -194,9 +200,11 @@ class Job:
             self.natural_cycle = cycle
 
     def plain(self, status, engine=ENG_NONE):
-        """A result without a decode; the BP fields name a finished BP pass."""
+        """A result without a decode; the BP fields name a finished BP pass,
+        and an aborted record has no extra attempts."""
         return {"status": status, "found": 0, "rnti_idx": 0, "rnti": 0, "engine": engine,
-                "metric": 0, "payload": 0, "bp_iters": self.bp_iters, "bp_class": self.bp_class}
+                "metric": 0, "payload": 0, "bp_iters": self.bp_iters, "bp_class": self.bp_class,
+                "bp_extra": 0 if status == ST_ABORTED else self.bp_extra}
 
     def expected(self):
         aborted = self.abort_cycle >= 0 and (self.natural is None or self.natural_cycle > self.abort_cycle)
@@ -236,10 +244,16 @@ def make_job(rng, number, ring, weights=None, bp_share=0.0, bp_weights=None):
     rntis = [rng.getrandbits(16) for _ in range(rng.randint(1, 4))]
     passes = [random_pass(rng, job_type, len(rntis), weights, bp_weights),
               random_pass(rng, job_type, len(rntis), weights, bp_weights)]
+    # BP_LIST is carried for every job and used only with BP_EN. Its values
+    # come from a generator of their own, so the other draws stay as they were.
+    list_rng = random.Random(0x5EED0000 + number)
+    bp_list = list_rng.randint(0, 3)
+    for step in passes:
+        step.bp_extra = 0 if step.bp_class == BPC_NOT_RUN else list_rng.randint(0, bp_list)
     return Job(number=number, ring=ring, job_type=job_type, log2n=log2n, k=k,
                e=1 + number % 8000, list_log2=rng.randint(0, 3), rntis=rntis,
                link=rng.randint(0, 1) if ring == RING_HP else 0, passes=passes,
-               bp_en=int(rng.random() < bp_share), term=rng.randint(0, 2),
+               bp_en=int(rng.random() < bp_share), bp_list=bp_list, term=rng.randint(0, 2),
                iter_cap=rng.randint(1, 63), scale=rng.randint(1, 16))
 
 
@@ -329,6 +343,8 @@ class Bench:
         self.kinds = {}
         self.scl_commits = {"scl0": 0, "scl1": 0}
         self.cc_waits = 0
+        self.cc_fires = []
+        self.cc_hold_until = -1
         self.misses = 0
         self.reset_job = None
         self.reset_job_delay = -1
@@ -408,7 +424,8 @@ class Bench:
         dut = self.dut
         dut.bp_res_valid.value = 1 if result else 0
         result = result or {"status": 0, "found": 0, "rnti_idx": 0, "iters": 0, "class": 0,
-                            "payload": 0}
+                            "payload": 0, "extra": 0}
+        dut.bp_res_extra.value = result["extra"]
         dut.bp_res_status.value = result["status"]
         dut.bp_res_found.value = result["found"]
         dut.bp_res_rnti_idx.value = result["rnti_idx"]
@@ -484,7 +501,9 @@ class Bench:
             dut.rr_done_valid.value = 0
 
         # Code construction
-        dut.cc_req_ready.value = int(self.cc_open is None and rng.random() < self.cc_ready_rate)
+        # cc_hold_until stands for a UCI build that holds the unit
+        dut.cc_req_ready.value = int(self.cc_open is None and self.cycle >= self.cc_hold_until
+                                     and rng.random() < self.cc_ready_rate)
         pulse = self.cc_open is not None and self.cycle == self.cc_done_at
         dut.cc_done_pulse.value = int(pulse)
 
@@ -521,16 +540,20 @@ class Bench:
         step = job.current
         rng = self.rng
         if engine.kind == "bp":
-            junk = {"iters": rng.randint(0, 63), "class": rng.randint(0, 5)}
+            junk = {"iters": rng.randint(0, 63), "class": rng.randint(0, 5),
+                    "extra": rng.randint(0, 3)}
             if engine.aborted:
                 return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "payload": 0, **junk}
             if step.bp == "found":
                 return {"status": ST_OK, "found": 1, "rnti_idx": step.rnti_idx,
-                        "iters": step.bp_iters, "class": BPC_RESOLVED, "payload": step.payload}
+                        "iters": step.bp_iters, "class": BPC_RESOLVED, "payload": step.payload,
+                        "extra": step.bp_extra}
             if step.bp == "ecc":
-                return {"status": ST_ERR_ECC, "found": 0, "rnti_idx": 0, "payload": 0, **junk}
+                # the attempt whose reload was uncorrectable
+                return {"status": ST_ERR_ECC, "found": 0, "rnti_idx": 0, "payload": 0,
+                        **junk, "extra": step.bp_extra}
             return {"status": ST_NOT_FOUND, "found": 0, "rnti_idx": 0, "iters": step.bp_iters,
-                    "class": step.bp_class, "payload": 0}
+                    "class": step.bp_class, "payload": 0, "extra": step.bp_extra}
         if engine.aborted:
             return {"status": ST_ABORTED, "found": 0, "rnti_idx": 0, "metric": 0, "payload": 0}
         if step.scl == "ok":
@@ -630,11 +653,9 @@ class Bench:
 
         # Code construction
         cc_valid = bool(value("cc_req_valid"))
-        if cc_valid and not self.cc_valid_last:
-            self.check_cc_order(value("cc_req_target"), cycle)
-        self.cc_valid_last = cc_valid
         if cc_valid and value("cc_req_ready"):
             target = value("cc_req_target")
+            self.check_cc_order(target, cycle)
             names = [name for name, engine in self.engines.items() if engine.target == target]
             assert names, f"tables requested for target {target}"
             engine = self.engines[names[0]]
@@ -772,20 +793,36 @@ class Bench:
         self.scl_commits[taken.name] += 1
 
     def check_cc_order(self, target, cycle):
-        """A table request rises one cycle after its grant. Every other engine
-        that already waited for tables in the grant cycle holds a younger job."""
+        """Build order at each taken request: SCL engines before BP, and of two
+        SCL engines the one committed earlier, the older job on a tie. The
+        request register reads the commits of two cycles before."""
         owner = [engine for engine in self.engines.values() if engine.target == target]
         assert owner, f"tables requested for target {target}"
         owner = owner[0]
         assert owner.committed and not owner.requested, f"{owner.name} tables requested twice"
         owner.requested = True
+        # An SCL request waits for the build in progress and at most the other
+        # engine's SCL build. It is offered two cycles after its commit.
+        if owner.kind == "scl":
+            passing = [name for at, name in self.cc_fires if at >= owner.commit_cycle + 2]
+            assert len(passing) <= 1 and all(name != "bp" for name in passing), (
+                f"{owner.name} tables of job {owner.committed_job.number} waited for {passing}")
+        self.cc_fires.append((cycle, owner.name))
         for engine in self.engines.values():
-            if (engine is not owner and engine.committed and not engine.requested
-                    and engine.commit_cycle <= cycle - 2):
-                assert engine.committed_job.accepted > owner.committed_job.accepted, (
-                    f"tables of job {owner.committed_job.number} ({owner.name}) went ahead of "
-                    f"the older job {engine.committed_job.number} ({engine.name})")
-                self.cc_waits += 1
+            if (engine is owner or not engine.committed or engine.requested
+                    or engine.commit_cycle > cycle - 2):
+                continue
+            self.cc_waits += 1
+            if engine.kind == "scl" and owner.kind == "bp":
+                raise AssertionError(f"BP tables of job {owner.committed_job.number} went ahead "
+                                     f"of {engine.name} job {engine.committed_job.number}")
+            if engine.kind == "scl" and owner.kind == "scl":
+                earlier = engine.commit_cycle < owner.commit_cycle or (
+                    engine.commit_cycle == owner.commit_cycle
+                    and engine.committed_job.accepted < owner.committed_job.accepted)
+                assert not earlier, (
+                    f"{owner.name} tables of job {owner.committed_job.number} went ahead of "
+                    f"{engine.name} job {engine.committed_job.number}, which waited longer")
 
     def start_job(self, engine, field_of, cycle):
         name = engine.name
@@ -808,6 +845,11 @@ class Bench:
             assert field_of("job_term", 2) == job.term
             assert field_of("job_iter_cap", 6) == job.iter_cap
             assert field_of("job_scale", 5) == job.scale
+            assert field_of("job_e", 14) == job.e
+            assert field_of("job_list", 2) == job.bp_list
+            assert field_of("job_attempt", 2) == job.bp_resume, (
+                f"job {job.number} BP dispatch at attempt {field_of('job_attempt', 2)}, "
+                f"expected {job.bp_resume}")
             job.bp_starts += 1
         assert engine.committed_job is job, f"{name} started job {job.number}, committed elsewhere"
         job.runs.append(name)
@@ -881,10 +923,12 @@ class Bench:
         first = status == ST_ERR_ECC and job.pass_index == 0
         if first and not abort_seen:
             job.pass_index = 1
+            job.bp_resume = result["extra"]
             self.retries += 1
         elif status == ST_NOT_FOUND and not abort_seen:
             job.bp_iters = result["iters"]
             job.bp_class = result["class"]
+            job.bp_extra = result["extra"]
             job.stage = "scl"
             job.enter_queue(cycle)
             self.misses += 1
@@ -901,7 +945,7 @@ class Bench:
                     "found": 1, "rnti_idx": result["rnti_idx"] if dci else 0,
                     "rnti": job.rntis[result["rnti_idx"]] if dci else 0,
                     "payload": result["payload"], "bp_iters": result["iters"],
-                    "bp_class": BPC_RESOLVED})
+                    "bp_class": BPC_RESOLVED, "bp_extra": result["extra"]})
             job.ended_naturally(outcome, cycle)
         engine.job = None
         engine.result = None

@@ -313,3 +313,55 @@ async def test_abort_with_bp_result_waiting(dut):
         result = waiting.result
         assert result["status"] == ST_ABORTED and result["found"] == 0 and result["payload"] == 0
         assert result["engine"] == ENG_BP and result["bp_class"] == BPC_NOT_RUN
+
+
+@cocotb.test()
+async def test_bp_list_fields(dut):
+    """BP list mode: BP_LIST and E go out with every BP job, a first dispatch
+    starts at attempt 0, a store error at attempt a resumes at a, and
+    BP_EXTRA follows the finished BP pass through an SCL retry, and is 0 for
+    jobs without BP and after a second store error."""
+    bench = Bench(dut, seed=19, watchdog_cycles=120000)
+    await bench.start()
+    rng = random.Random(19)
+    cases = []
+    for number in range(160):
+        case = number % 5
+        job = make_job(rng, number, RING_HP if number % 3 else RING_NP, {"ok": 1},
+                       bp_share=0.0 if case == 4 else 1.0, bp_weights={"found": 1})
+        job.bp_list = 3 if case != 0 else rng.randint(1, 3)
+        first, second = job.passes
+        if case == 0:
+            # store error at attempt a, then resolved on the retry
+            first.bp, first.bp_extra = "ecc", rng.randint(1, job.bp_list)
+            second.bp, second.bp_extra = "found", job.bp_list
+        elif case == 1:
+            # miss after extra attempts, then an SCL store error and a retry
+            first.bp, first.bp_extra, first.bp_class = "miss", rng.randint(1, 3), BPC_WATCHDOG
+            first.scl = "ecc"
+            second.scl = "ok"
+        elif case == 2:
+            # two store errors in BP
+            first.bp, first.bp_extra = "ecc", rng.randint(0, 3)
+            second.bp, second.bp_extra = "ecc", rng.randint(0, 3)
+        elif case == 3:
+            first.bp, first.bp_extra = "found", rng.randint(0, 3)
+        bench.add(job)
+        cases.append((case, job))
+    await bench.run()
+    assert len(bench.completed) == 160
+    for case, job in cases:
+        result, first = job.result, job.passes[0]
+        if case == 0:
+            assert result["status"] == ST_OK and result["engine"] == ENG_BP and job.bp_starts == 2
+            assert job.bp_resume == first.bp_extra and result["bp_extra"] == job.bp_list
+        elif case == 1:
+            assert result["status"] == ST_OK and result["engine"] in SCL_CODES
+            assert result["retried"] == 1 and result["bp_extra"] == first.bp_extra
+            assert job.bp_starts == 1 and job.scl_starts == 2
+        elif case == 2:
+            assert result["status"] == ST_ERR_ECC and result["bp_extra"] == 0
+        elif case == 3:
+            assert result["bp_extra"] == first.bp_extra
+        else:
+            assert result["bp_extra"] == 0 and job.bp_starts == 0

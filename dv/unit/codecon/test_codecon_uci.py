@@ -185,6 +185,53 @@ async def test_build_order(dut):
             check_build(build)
 
 
+@cocotb.test()
+async def test_scl_after_aged_uci(dut):
+    """A BP build runs, a UCI request has waited through two BP builds and a
+    third BP request waits. SCL0 and then SCL1 (a job with BP off) raise
+    requests: SCL1's build is taken right after the build in progress and
+    SCL0's build, and the UCI build goes before the waiting BP build."""
+    bench = Bench(dut, watchdog_cycles=20000, scheduler=True)
+    await bench.start()
+    rng = random.Random(29)
+    names = {CC_TARGET_SCL0: "scl0", CC_TARGET_SCL1: "scl1", CC_TARGET_BP: "bp",
+             CC_TARGET_UCI: "uci"}
+
+    def decode(target):
+        k = rng.randint(100, 164)
+        return Request(JOB_DCI, 9, k, rng.randint(k, 1024), target=target)
+
+    for trial in range(3):
+        start = bench.cycle + 1
+        bench.request(decode(CC_TARGET_SCL0), start)
+        while bench.open_build is None:
+            await bench.step()
+        uci = uci_request(rng.randint(20, 1706), 8192, 10)
+        bench.request(uci, bench.cycle + 1)
+        bp_requests = [decode(CC_TARGET_BP) for _ in range(3)]
+        for request in bp_requests:
+            bench.request(request, bench.cycle + 1)
+        while bench.open_build is None or bench.open_build.request is not bp_requests[1]:
+            await bench.step()
+        # the second BP build is in progress and the UCI request is aged
+        scl0, scl1 = decode(CC_TARGET_SCL0), decode(CC_TARGET_SCL1)
+        bench.request(scl0, bench.cycle + 1)
+        bench.request(scl1, bench.cycle + 2)
+        raised = bench.cycle + 2
+        await bench.run_until_idle()
+        builds = [build for build in bench.builds if build.accepted >= start]
+        order = [names[build.request.target] for build in builds]
+        assert order == ["scl0", "bp", "bp", "scl0", "scl1", "uci", "bp"], (
+            f"trial {trial}: build order {order}")
+        in_progress_end = builds[2].done
+        other_end = builds[3].done
+        assert builds[3].accepted == in_progress_end and builds[4].accepted == other_end, (
+            f"trial {trial}: SCL1 taken at {builds[4].accepted}, raised at {raised}")
+        assert builds[4].accepted - raised <= UCI_BUILD_CYCLES + DECODE_BUILD_CYCLES
+        for build in builds:
+            check_build(build)
+
+
 async def load_run(dut, spacing, uci_count, seed):
     """Both SCL engines raise a request every spacing cycles, or once their
     last build is done if that is later, and BP raises its next request as
