@@ -713,7 +713,7 @@ module bsched_jobs #(
   for (genvar engine = 0; engine < 3; engine++) begin : g_engine
     always @(posedge clk) begin
       if (rst_n && !first) begin
-        s_cc_owner : assert (!building[engine] || dut.cc_owner_reg == target_of[engine]);
+        s_cc_owner : assert (!building[engine] || dut.build_owner_reg == target_of[engine]);
       end
     end
   end
