@@ -586,6 +586,7 @@ module tmg_cmd (
   wire [  BP_CLASS_W-1:0] cache_wr_bp_class;
   wire                    cache_wr_retried;
   wire [        PM_W-1:0] cache_wr_metric;
+  wire [   BP_LIST_W-1:0] cache_wr_bp_extra;
   wire [       A_MAX-1:0] cache_wr_payload;
   wire [             7:0] cache_wr_length;
   wire                    cache_rd_valid;
@@ -605,6 +606,7 @@ module tmg_cmd (
   wire [  BP_CLASS_W-1:0] cache_rd_bp_class;
   wire                    cache_rd_retried;
   wire [        PM_W-1:0] cache_rd_metric;
+  wire [   BP_LIST_W-1:0] cache_rd_bp_extra;
   wire [       A_MAX-1:0] cache_rd_payload;
 
   tmg_cmd_admit #(
@@ -661,6 +663,7 @@ module tmg_cmd (
       .cache_wr_bp_class  (cache_wr_bp_class),
       .cache_wr_retried   (cache_wr_retried),
       .cache_wr_metric    (cache_wr_metric),
+      .cache_wr_bp_extra  (cache_wr_bp_extra),
       .cache_wr_payload   (cache_wr_payload),
       .cache_wr_length    (cache_wr_length),
       .cache_rd_valid     (cache_rd_valid),
@@ -680,6 +683,7 @@ module tmg_cmd (
       .cache_rd_bp_class  (cache_rd_bp_class),
       .cache_rd_retried   (cache_rd_retried),
       .cache_rd_metric    (cache_rd_metric),
+      .cache_rd_bp_extra  (cache_rd_bp_extra),
       .cache_rd_payload   (cache_rd_payload)
   );
 
@@ -703,6 +707,7 @@ module tmg_cmd (
       .wr_bp_class             (cache_wr_bp_class),
       .wr_retried              (cache_wr_retried),
       .wr_metric               (cache_wr_metric),
+      .wr_bp_extra             (cache_wr_bp_extra),
       .wr_payload              (cache_wr_payload),
       .wr_length               (cache_wr_length),
       .rd_valid                (cache_rd_valid),
@@ -722,6 +727,7 @@ module tmg_cmd (
       .rd_bp_class             (cache_rd_bp_class),
       .rd_retried              (cache_rd_retried),
       .rd_metric               (cache_rd_metric),
+      .rd_bp_extra             (cache_rd_bp_extra),
       .rd_payload              (cache_rd_payload),
       .cache_ecc_valid         (cache_ecc_valid),
       .cache_ecc_uncorrectable (cache_ecc_uncorrectable),

@@ -55,6 +55,7 @@ module tmg_cmd_admit (
     cache_wr_bp_class,
     cache_wr_retried,
     cache_wr_metric,
+    cache_wr_bp_extra,
     cache_wr_payload,
     cache_wr_length,
     cache_rd_valid,
@@ -74,6 +75,7 @@ module tmg_cmd_admit (
     cache_rd_bp_class,
     cache_rd_retried,
     cache_rd_metric,
+    cache_rd_bp_extra,
     cache_rd_payload
 );
 
@@ -87,7 +89,7 @@ module tmg_cmd_admit (
   localparam integer COUNT_W = 3;
   localparam integer LENGTH_W = 8;
   localparam integer FIELDS_W = J_OUT_ADDR_LSB - J_TYPE_LSB;
-  localparam integer STORE_W = FIELDS_W + RING_IDX_W;
+  localparam integer STORE_W = FIELDS_W + RING_IDX_W + BP_LIST_W;
   localparam integer ITEM_W = ENTRY_W + 1 + 1 + OCC_W + RING_IDX_W;
 
   // Result fields, relative to the stored result
@@ -102,6 +104,7 @@ module tmg_cmd_admit (
   localparam integer RS_METRIC = Q_METRIC_LSB - Q_STATUS_LSB;
   localparam integer RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
   localparam integer RS_PAYLOAD = Q_PAYLOAD_LSB - Q_STATUS_LSB;
+  localparam integer RS_BP_EXTRA = Q_BP_EXTRA_LSB - Q_STATUS_LSB;
 
   // Roles
   localparam [1:0] ROLE_NONE = 2'd0;
@@ -188,6 +191,7 @@ module tmg_cmd_admit (
   output wire [BP_CLASS_W-1:0] cache_wr_bp_class;
   output wire cache_wr_retried;
   output wire [PM_W-1:0] cache_wr_metric;
+  output wire [BP_LIST_W-1:0] cache_wr_bp_extra;
   output wire [A_MAX-1:0] cache_wr_payload;
   output wire [LENGTH_W-1:0] cache_wr_length;
   output wire cache_rd_valid;
@@ -207,6 +211,7 @@ module tmg_cmd_admit (
   input wire [BP_CLASS_W-1:0] cache_rd_bp_class;
   input wire cache_rd_retried;
   input wire [PM_W-1:0] cache_rd_metric;
+  input wire [BP_LIST_W-1:0] cache_rd_bp_extra;
   input wire [A_MAX-1:0] cache_rd_payload;
 
   // ===========================================================================
@@ -263,6 +268,14 @@ module tmg_cmd_admit (
   wire [   STORE_W-1:0] store_rdata;
   wire [  FIELDS_W-1:0] stored_fields;
   wire [RING_IDX_W-1:0] stored_index;
+  wire [ BP_LIST_W-1:0] stored_bp_list;
+  wire [   STORE_W-1:0] store_wdata;
+
+  assign store_wdata = {
+    dispatch_job_data[J_BP_LIST_LSB+:BP_LIST_W],
+    dispatch_job_data[J_INDEX_LSB+:RING_IDX_W],
+    dispatch_job_data[J_TYPE_LSB+:FIELDS_W]
+  };
 
   tmg_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -274,13 +287,12 @@ module tmg_cmd_admit (
       .rdata(store_rdata),
       .we   (dispatch),
       .waddr(dispatch_entry[ENTRY_W-1:0]),
-      .wdata({
-        dispatch_job_data[J_INDEX_LSB+:RING_IDX_W], dispatch_job_data[J_TYPE_LSB+:FIELDS_W]
-      })
+      .wdata(store_wdata)
   );
 
-  assign stored_fields = store_rdata[FIELDS_W-1:0];
-  assign stored_index  = store_rdata[STORE_W-1:FIELDS_W];
+  assign stored_fields  = store_rdata[FIELDS_W-1:0];
+  assign stored_index   = store_rdata[FIELDS_W+:RING_IDX_W];
+  assign stored_bp_list = store_rdata[STORE_W-1-:BP_LIST_W];
 
   // ===========================================================================
   // Entry context
@@ -330,10 +342,11 @@ module tmg_cmd_admit (
   assign item_take = (admit_state_reg == ADMIT_DECIDE);
 
   always @(*) begin
-    stored_job                          = {JOB_W{1'b0}};
-    stored_job[J_RING_LSB]              = RING_HP;
-    stored_job[J_TYPE_LSB+:FIELDS_W]    = stored_fields;
-    stored_job[J_INDEX_LSB+:RING_IDX_W] = stored_index;
+    stored_job                           = {JOB_W{1'b0}};
+    stored_job[J_RING_LSB]               = RING_HP;
+    stored_job[J_TYPE_LSB+:FIELDS_W]     = stored_fields;
+    stored_job[J_INDEX_LSB+:RING_IDX_W]  = stored_index;
+    stored_job[J_BP_LIST_LSB+:BP_LIST_W] = stored_bp_list;
   end
 
   always @(*) begin
@@ -513,6 +526,7 @@ module tmg_cmd_admit (
       follower_result_reg[RS_BP_CLASS+:BP_CLASS_W] <= cache_rd_bp_class;
       follower_result_reg[RS_RETRIED] <= cache_rd_retried;
       follower_result_reg[RS_METRIC+:PM_W] <= cache_rd_metric;
+      follower_result_reg[RS_BP_EXTRA+:BP_LIST_W] <= cache_rd_bp_extra;
       follower_result_reg[RS_LEADER+:RING_IDX_W] <= leader_index_reg[rob_head_entry];
       follower_result_reg[RS_PAYLOAD+:A_MAX] <= cache_rd_payload;
     end
@@ -662,6 +676,7 @@ module tmg_cmd_admit (
   assign cache_wr_bp_class = rob_head_result[RS_BP_CLASS+:BP_CLASS_W];
   assign cache_wr_retried = rob_head_result[RS_RETRIED];
   assign cache_wr_metric = rob_head_result[RS_METRIC+:PM_W];
+  assign cache_wr_bp_extra = rob_head_result[RS_BP_EXTRA+:BP_LIST_W];
   assign cache_wr_payload = rob_head_result[RS_PAYLOAD+:A_MAX];
   assign cache_wr_length = length_reg[rob_head_entry];
 

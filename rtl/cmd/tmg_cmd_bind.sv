@@ -75,7 +75,8 @@ bind tmg_cmd tmg_cmd_chk #(
     .lookup_bp_class(cache_rd_bp_class),
     .lookup_retried(cache_rd_retried),
     .lookup_metric(cache_rd_metric),
-    .lookup_payload(cache_rd_payload)
+    .lookup_payload(cache_rd_payload),
+    .lookup_bp_extra(cache_rd_bp_extra)
 );
 
 bind tmg_cmd_fetch tmg_cmd_fetch_chk #(

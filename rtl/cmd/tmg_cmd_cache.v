@@ -18,6 +18,7 @@ module tmg_cmd_cache (
     wr_bp_class,
     wr_retried,
     wr_metric,
+    wr_bp_extra,
     wr_payload,
     wr_length,
     rd_valid,
@@ -37,6 +38,7 @@ module tmg_cmd_cache (
     rd_bp_class,
     rd_retried,
     rd_metric,
+    rd_bp_extra,
     rd_payload,
     cache_ecc_valid,
     cache_ecc_uncorrectable,
@@ -75,7 +77,8 @@ module tmg_cmd_cache (
   localparam integer C_METRIC_LSB = 30;
   localparam integer C_PARITY_LSB = 40;
   localparam integer C_PAYLOAD_LSB = 64;
-  localparam integer C_USED_W = C_PAYLOAD_LSB + A_MAX;
+  localparam integer C_BP_EXTRA_LSB = C_PAYLOAD_LSB + A_MAX;
+  localparam integer C_USED_W = C_BP_EXTRA_LSB + BP_LIST_W;
 
   // Write states
   localparam [1:0] WRITE_IDLE = 2'd0;
@@ -107,6 +110,7 @@ module tmg_cmd_cache (
   input wire [BP_CLASS_W-1:0] wr_bp_class;
   input wire wr_retried;
   input wire [PM_W-1:0] wr_metric;
+  input wire [BP_LIST_W-1:0] wr_bp_extra;
   input wire [A_MAX-1:0] wr_payload;
   input wire [LENGTH_W-1:0] wr_length;
 
@@ -128,6 +132,7 @@ module tmg_cmd_cache (
   output wire [BP_CLASS_W-1:0] rd_bp_class;
   output wire rd_retried;
   output wire [PM_W-1:0] rd_metric;
+  output wire [BP_LIST_W-1:0] rd_bp_extra;
   output wire [A_MAX-1:0] rd_payload;
 
   // Error unit
@@ -255,6 +260,7 @@ module tmg_cmd_cache (
       write_data_reg[C_BP_CLASS_LSB+:BP_CLASS_W] <= wr_bp_class;
       write_data_reg[C_RETRIED_BIT] <= wr_retried;
       write_data_reg[C_METRIC_LSB+:PM_W] <= wr_metric;
+      write_data_reg[C_BP_EXTRA_LSB+:BP_LIST_W] <= wr_bp_extra;
       write_data_reg[C_PAYLOAD_LSB+:A_MAX] <= wr_payload;
       shift_reg <= {{(FEED_W - ONES_W - A_MAX) {1'b0}}, wr_payload, {ONES_W{1'b1}}} << write_pad;
       remaining_reg <= wr_length + ONES_W[LENGTH_W-1:0] + {{(LENGTH_W - 3) {1'b0}}, write_pad};
@@ -566,6 +572,7 @@ module tmg_cmd_cache (
   assign rd_bp_class              = entry_reg[C_BP_CLASS_LSB+:BP_CLASS_W];
   assign rd_retried               = entry_reg[C_RETRIED_BIT];
   assign rd_metric                = entry_reg[C_METRIC_LSB+:PM_W];
+  assign rd_bp_extra              = entry_reg[C_BP_EXTRA_LSB+:BP_LIST_W];
   assign rd_payload               = found_reg ? entry_reg[C_PAYLOAD_LSB+:A_MAX] : {A_MAX{1'b0}};
   assign cache_ecc_valid          = ecc_valid_reg;
   assign cache_ecc_uncorrectable  = ecc_uncorrectable_reg;

@@ -142,6 +142,7 @@ module tmg_cmd_check (
   wire [       D_E_W-1:0] e;
   wire [ D_BP_ITER_W-1:0] bp_iter;
   wire [D_BP_SCALE_W-1:0] bp_scale;
+  wire [ D_BP_LIST_W-1:0] bp_list;
   wire [D_RNTI_CNT_W-1:0] rnti_count;
   wire [ D_OCC_CNT_W-1:0] occ_count;
   wire [     D_CCE_W-1:0] cce;
@@ -168,6 +169,7 @@ module tmg_cmd_check (
   assign e = word1[D_E_LSB+:D_E_W];
   assign bp_iter = word2[D_BP_ITER_LSB+:D_BP_ITER_W];
   assign bp_scale = word2[D_BP_SCALE_LSB+:D_BP_SCALE_W];
+  assign bp_list = word2[D_BP_LIST_LSB+:D_BP_LIST_W];
   assign rnti_count = word2[D_RNTI_CNT_LSB+:D_RNTI_CNT_W];
   assign occ_count = word2[D_OCC_CNT_LSB+:D_OCC_CNT_W];
   assign cce = word3[D_CCE_LSB+:D_CCE_W];
@@ -179,7 +181,7 @@ module tmg_cmd_check (
 
   // Reserved bits are ignored
   assign unused_reserved = ^{words[383:360], words[319:296], words[255:232], word1[31:30],
-                             word1[15:11], word2[31:30], word2[23:19], word2[15:13], word2[7:6],
+                             word1[15:11], word2[31:30], word2[23:19], word2[15:13],
                              word3[31:13]};
 
   // ===========================================================================
@@ -228,8 +230,11 @@ module tmg_cmd_check (
       (occ_count == {D_OCC_CNT_W{1'b0}} || occ_count > OCC_HIGH);
   assign flags[8] = is_dci && (rnti_count == {D_RNTI_CNT_W{1'b0}} || rnti_count > RNTI_HIGH);
   assign flags[9] = is_decode && (term == TERM_RESERVED);
+  // Extra BP attempts need a list of at least four, because BP's share of
+  // false reports is bounded in proportion to L
   assign flags[10] = is_decode && bp_enable &&
-      (bp_iter == {D_BP_ITER_W{1'b0}} || bp_scale == {D_BP_SCALE_W{1'b0}} || bp_scale > 5'd16);
+      (bp_iter == {D_BP_ITER_W{1'b0}} || bp_scale == {D_BP_SCALE_W{1'b0}} || bp_scale > 5'd16 ||
+       (bp_list != {D_BP_LIST_W{1'b0}} && list < BP_LIST_L_MIN[D_LIST_W-1:0]));
   assign flags[11] = (is_pbch || is_uci) && link;
   assign flags[12] = is_uci && (out_addr[3:0] != 4'd0);
   assign flags[13] = on_hp && is_dci && occ_start && (occ_count > visible);
@@ -271,6 +276,7 @@ module tmg_cmd_check (
     job_fields[J_LINK_ADDR_LSB+:ADDR_W]      = link_addr;
     job_fields[J_OUT_ADDR_LSB+:ADDR_W]       = out_addr;
     job_fields[J_INDEX_LSB+:RING_IDX_W]      = index;
+    job_fields[J_BP_LIST_LSB+:BP_LIST_W]     = bp_list;
   end
 
   always @(posedge clk) begin

@@ -6,8 +6,8 @@
 module tmg_cmd_chk #(
     parameter int ADDR_W   = 40,
     parameter int BYTES_W  = 14,
-    parameter int JOB_W    = 272,
-    parameter int RESULT_W = 209,
+    parameter int JOB_W    = 274,
+    parameter int RESULT_W = 211,
     parameter int HP_DEPTH = 16,
     parameter int NP_DEPTH = 4,
     parameter int HP_ENTRY_W = 4
@@ -72,7 +72,8 @@ module tmg_cmd_chk #(
     input logic [           2:0] lookup_bp_class,
     input logic                  lookup_retried,
     input logic [           9:0] lookup_metric,
-    input logic [         139:0] lookup_payload
+    input logic [         139:0] lookup_payload,
+    input logic [           1:0] lookup_bp_extra
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -400,6 +401,7 @@ module tmg_cmd_chk #(
   localparam int RS_METRIC = 40;
   localparam int RS_LEADER = 50;
   localparam int RS_PAYLOAD = 60;
+  localparam int RS_BP_EXTRA = 204;
   localparam logic [7:0] ST_OK = 8'h00;
   localparam logic [7:0] ST_NOT_FOUND = 8'h01;
   localparam logic [7:0] ST_ABORTED = 8'h40;
@@ -443,6 +445,7 @@ module tmg_cmd_chk #(
     lookup_outcome[RS_RETRIED] = lookup_retried;
     lookup_outcome[RS_METRIC+:10] = lookup_metric;
     lookup_outcome[RS_PAYLOAD+:140] = lookup_payload;
+    lookup_outcome[RS_BP_EXTRA+:2] = lookup_bp_extra;
   end
 
   always_ff @(posedge clk) begin
@@ -570,6 +573,7 @@ module tmg_cmd_chk #(
       record[76:74]   = fields[RS_BP_CLASS+:3];
       record[77]      = fields[RS_RETRIED];
       record[87:78]   = fields[RS_METRIC+:10];
+      record[89:88]   = fields[RS_BP_EXTRA+:2];
       record[105:96]  = fields[RS_LEADER+:10];
       record[255:112] = fields[RS_PAYLOAD+:144];
     end

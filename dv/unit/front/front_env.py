@@ -417,6 +417,7 @@ def job_result(job):
         METRIC=rng.getrandbits(10),
         LEADER=rng.getrandbits(10),
         PAYLOAD=rng.getrandbits(140) if found else 0,
+        BP_EXTRA=rng.getrandbits(2),
     )
 
 
@@ -424,7 +425,7 @@ def error_result(status):
     """A job that ended without a decode outcome, such as on an LLR read
     error, outside every engine."""
     result = dict.fromkeys(("FOUND", "FOLLOWER", "RNTI_IDX", "RNTI", "ENGINE", "BP_ITERS",
-                            "BP_CLASS", "RETRIED", "METRIC", "LEADER", "PAYLOAD"), 0)
+                            "BP_CLASS", "RETRIED", "METRIC", "LEADER", "PAYLOAD", "BP_EXTRA"), 0)
     result["STATUS"] = status
     return result
 

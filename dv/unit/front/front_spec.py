@@ -48,7 +48,15 @@ REGISTERS = {
     "ECC_INJECT": (0x0AC, "RW", 0, 0x00FFFF37),
     "INTERNAL_ERR": (0x0B0, "WC", 0, 0),
     "WDOG_EXP": (0x0B4, "WC", 0, 0),
+    "BP_AMP": (0x0C0, "RW", 0x8, 0x0000001F),
+    "BP_SEED": (0x0C4, "RW", 0xACE1, 0x0000FFFF),
+    "BP_GATE": (0x0C8, "RW", 0x30002, 0x000303FF),
 }
+
+# BP_GATE fields (section 3.9)
+BP_GATE_FLIPS = 0x3FF
+BP_GATE_CONV = 1 << 16
+BP_GATE_OSC = 1 << 17
 
 # WC registers and the clear pulse that a write to them sends to the error
 # unit; ECC_FIRST sends its pulse on a write with bit 31 set
@@ -136,7 +144,7 @@ class Descriptor:
 
     FIELDS = dict(
         type=DCI, occ_start=0, link=0, bp_en=0, term=1, list=3, log2n=7, tag=0, k=64, e=216,
-        bp_iter=8, bp_scale=12, rnti_cnt=1, occ_cnt=0, cce=0, agg=1, rnti=(0, 0, 0, 0),
+        bp_iter=8, bp_scale=12, bp_list=0, rnti_cnt=1, occ_cnt=0, cce=0, agg=1, rnti=(0, 0, 0, 0),
         in_addr=0, link_addr=0, out_addr=0,
     )
 
@@ -152,7 +160,7 @@ class Descriptor:
                     | (self.bp_en & 1) << 6 | (self.term & 3) << 8 | (self.list & 3) << 10
                     | (self.log2n & 0xF) << 12 | (self.tag & 0xFFFF) << 16)
         words[1] = (self.k & 0x7FF) | (self.e & 0x3FFF) << 16
-        words[2] = ((self.bp_iter & 0x3F) | (self.bp_scale & 0x1F) << 8
+        words[2] = ((self.bp_iter & 0x3F) | (self.bp_list & 3) << 6 | (self.bp_scale & 0x1F) << 8
                     | (self.rnti_cnt & 7) << 16 | (self.occ_cnt & 0x3F) << 24)
         words[3] = (self.cce & 0xFF) | (self.agg & 0x1F) << 8
         words[4] = self.rnti[0] | self.rnti[1] << 16
@@ -202,7 +210,8 @@ def expected_check(desc, ring, visible, has_uci=False):
         return ERR_RNTI
     if decode and desc.term == 3:
         return ERR_TERM
-    if decode and desc.bp_en and (desc.bp_iter == 0 or not 1 <= desc.bp_scale <= 16):
+    if decode and desc.bp_en and (desc.bp_iter == 0 or not 1 <= desc.bp_scale <= 16
+                                  or (desc.bp_list > 0 and desc.list < 2)):
         return ERR_BP
     if desc.link and kind in (PBCH, UCI):
         return ERR_LINK
@@ -237,7 +246,8 @@ def parse_record(data):
         bp_class=(word[2] >> 10) & 7,
         retried=(word[2] >> 13) & 1,
         metric=(word[2] >> 14) & 0x3FF,
-        reserved=(word[0] >> 4) & 0xF | ((word[2] >> 24) << 4) | (((word[3] >> 10) & 0x3F) << 12),
+        bp_extra=(word[2] >> 24) & 3,
+        reserved=(word[0] >> 4) & 0xF | ((word[2] >> 26) << 4) | (((word[3] >> 10) & 0x3F) << 10),
         leader=word[3] & 0x3FF,
         payload=value >> 112,
     )
@@ -265,7 +275,7 @@ ROLE_LEADER = "leader"
 ROLE_FOLLOWER = "follower"
 
 KEY_FIELDS = ("in_addr", "cce", "agg", "log2n", "k", "e", "list", "bp_en", "bp_iter", "bp_scale",
-              "term")
+              "term", "bp_list")
 
 # A scan cannot know how many descriptors were visible at a later fetch
 SCAN_VISIBLE = 64

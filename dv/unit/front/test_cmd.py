@@ -42,7 +42,7 @@ class Source:
     def _common(self):
         self.count += 1
         rng = self.rng
-        return dict(
+        fields = dict(
             tag=rng.getrandbits(16),
             in_addr=0x40_0000_0000 + self.count * 0x1000 + rng.getrandbits(8),
             link_addr=rng.getrandbits(40),
@@ -54,6 +54,9 @@ class Source:
             bp_scale=rng.randint(1, 16),
             term=rng.randint(0, 2),
         )
+        # Extra BP attempts only where the list size allows them
+        fields["bp_list"] = rng.randint(0, 3) if fields["list"] >= 2 else 0
+        return fields
 
     def dci(self, **changes):
         rng = self.rng
@@ -109,7 +112,9 @@ class Source:
             return make(term=3)
         if choice == 10:
             return make(bp_en=1, **rng.choice(({"bp_iter": 0}, {"bp_scale": 0},
-                                               {"bp_scale": rng.randint(17, 31)})))
+                                               {"bp_scale": rng.randint(17, 31)},
+                                               {"bp_list": rng.randint(1, 3),
+                                                "list": rng.randint(0, 1)})))
         if choice == 11:
             return make(link=1)
         if choice == 12:
@@ -119,12 +124,14 @@ class Source:
             return self.uci(k=rng.randint(360, 1706), e=rng.randint(1000, 8192),
                             log2n=rng.randint(9, 10))
         if choice == 14:
-            return make(bp_en=0, bp_iter=0, bp_scale=rng.choice((0, 20)))
+            return make(bp_en=0, bp_iter=0, bp_scale=rng.choice((0, 20)),
+                        bp_list=rng.randint(0, 3), list=rng.randint(0, 1))
         return Descriptor(
             type=rng.randint(0, 4), occ_start=rng.getrandbits(1), link=rng.getrandbits(1),
             bp_en=rng.getrandbits(1), term=rng.getrandbits(2), list=rng.getrandbits(2),
             log2n=rng.randint(4, 11), tag=rng.getrandbits(16), k=rng.getrandbits(11),
             e=rng.getrandbits(14), bp_iter=rng.getrandbits(6), bp_scale=rng.getrandbits(5),
+            bp_list=rng.getrandbits(2),
             rnti_cnt=rng.getrandbits(3), occ_cnt=rng.getrandbits(6), cce=rng.getrandbits(8),
             agg=rng.getrandbits(5), rnti=tuple(rng.getrandbits(16) for _ in range(4)),
             in_addr=0x50_0000_0000 + self.count * 0x1000, link_addr=rng.getrandbits(40),
@@ -142,7 +149,7 @@ def expected_job(desc, ring, index, seq):
         RNTI=sum(value << (16 * slot) for slot, value in enumerate(desc.rnti)),
         OCC_START=desc.occ_start if ring == HP else 0, OCC_CNT=desc.occ_cnt, LINK=desc.link,
         CCE=desc.cce, AGG=desc.agg, IN_ADDR=desc.in_addr, LINK_ADDR=desc.link_addr,
-        OUT_ADDR=desc.out_addr if ring == NP else 0, INDEX=index,
+        OUT_ADDR=desc.out_addr if ring == NP else 0, INDEX=index, BP_LIST=desc.bp_list,
     )
 
 
@@ -240,7 +247,7 @@ class Firmware:
 # Checks
 # ---------------------------------------------------------------------------
 ZERO_FIELDS = ("found", "follower", "rnti", "rnti_idx", "engine", "bp_iters", "bp_class",
-               "retried", "metric", "leader", "payload", "reserved")
+               "retried", "metric", "bp_extra", "leader", "payload", "reserved")
 
 
 def hp_plan(firmware, descriptor_errors=(), scan_errors=(), no_start=()):
@@ -327,7 +334,7 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
                             status=result["STATUS"], found=result["FOUND"],
                             payload=result["PAYLOAD"])
         for name in ("status", "found", "follower", "rnti", "rnti_idx", "engine", "bp_iters",
-                     "bp_class", "retried", "metric", "leader", "payload"):
+                     "bp_class", "retried", "metric", "bp_extra", "leader", "payload"):
             assert record[name] == expected[name], (
                 f"{context}: {name} {record[name]:#x}, expected {expected[name]:#x}")
     if fetched is not None:
@@ -438,6 +445,40 @@ async def test_field_checks(dut):
     assert (records, error) == (total, None)
     assert len(firmware.records) == total
     dut._log.info(f"{total} records, statuses {sorted((hex(k), v) for k, v in statuses.items())}")
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_bp_list_check(dut):
+    """Check 11 with every BP_LIST, list size and BP_EN on DCI and PBCH: a
+    BP job with extra attempts and L of 1 or 2 is rejected, BP_LIST is
+    ignored with BP off and on UCI jobs, and an accepted job carries its
+    BP_LIST to the scheduler."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 120000, SEED + 12)
+    source = Source(rng)
+    await firmware.setup()
+    cases = {HP: [], NP: []}
+    for bp_en in (0, 1):
+        for bp_list in range(4):
+            for list_log2 in range(4):
+                fields = dict(bp_en=bp_en, bp_list=bp_list, list=list_log2, link=0)
+                cases[HP].append(source.dci(**fields))
+                cases[NP].append(source.pbch(**fields))
+    cases[NP] += [source.uci(bp_en=1, bp_list=3, list=0), source.uci(bp_en=0, bp_list=1, list=1)]
+    rejected = sum(1 for ring in cases for desc in cases[ring]
+                   if expected_check(desc, ring, 64) == 0x1A)
+    assert rejected == 12, f"{rejected} descriptors aimed at check 11"
+    for ring in (HP, NP):
+        for start in range(0, len(cases[ring]), 4):
+            await firmware.post(ring, cases[ring][start:start + 4])
+    total = len(cases[HP]) + len(cases[NP])
+    await firmware.wait_records(total)
+    await cycles(dut, 50)
+    statuses = check_records(firmware, scheduler)
+    assert statuses.get(0x1A) == 12, f"statuses {statuses}"
+    sent = sorted(job["BP_LIST"] for job in scheduler.jobs if job["BP_EN"] and job["LIST"] >= 2)
+    assert sent == sorted([0, 1, 2, 3] * 4), f"BP_LIST of accepted BP jobs {sent}"
     watchdog.check()
 
 

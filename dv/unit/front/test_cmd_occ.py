@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 
 from cocotb.types import LogicArray
 
-from front_env import AXI_SLVERR, after_edge, cycles, job_result, read
+from front_env import AXI_SLVERR, FIELDS, after_edge, cycles, job_result, read
 from front_spec import (
     ABORTED, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_EN, ERR_DESC_SLVERR, ERR_OCC, ERR_OCC_VISIBLE,
     ERR_RD_SLVERR, ERR_TERM, HP, KEY_FIELDS, NP, ROLE_FOLLOWER, ROLE_LEADER, SCAN_VISIBLE,
@@ -23,7 +23,7 @@ SEED = 71
 CQ_BASE = 0x12_7800_0020
 CACHE_WORDS = 48
 CACHE_WORD_W = 256
-ROB_RESULT_W = 204
+ROB_RESULT_W = FIELDS["RESULT_W"] - FIELDS["Q_STATUS_LSB"]
 POOL = (0x1111, 0x2222, 0x3333, 0x4444, 0x5555, 0x6666, 0x7777)
 FOLLOW_SEND = 2
 
@@ -57,6 +57,8 @@ def random_occasion(source, rng, count):
             desc = member(source, template, rntis, term=3)
         elif choice < 0.22:
             desc = member(source, template, rntis, in_addr=template.in_addr + 0x100)
+        elif choice < 0.28:
+            desc = member(source, template, rntis, bp_list=rng.randint(0, 3))
         else:
             desc = member(source, template, rntis)
         candidates.append(desc)
@@ -186,6 +188,44 @@ async def test_fifth_rnti_splits(dut):
     assert unions[3] == (2, 0x1111_5555), f"second union {unions[3]}"
     assert unions[5] == (3, 0x2222_7777_6666), f"third union {unions[5]}"
     assert sorted(unions) == [0, 3, 5], "followers were sent"
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_bp_list_in_key(dut):
+    """BP_LIST is part of the group key: candidates that differ only in it
+    form groups of their own, a value that the list size forbids is
+    rejected and left out, and each follower copies BP_EXTRA with the rest
+    of its leader's outcome."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 80000, SEED + 20)
+    source = Source(rng)
+    await firmware.setup()
+    template = source.dci(link=0, bp_en=1, list=3, bp_list=0)
+    settings = (0, 2, 0, 2, 3, 0, 3, 2)
+    candidates = [member(source, template, [POOL[n % 4]], bp_list=value)
+                  for n, value in enumerate(settings)]
+    # A BP-off member with a BP_LIST that its list size would forbid is
+    # accepted, and its raw BP_LIST still takes part in the key
+    bp_off = source.dci(link=0, bp_en=0, list=1, bp_list=3)
+    candidates += [member(source, bp_off, [POOL[4]]), member(source, bp_off, [POOL[5]])]
+    # A list of two with extra attempts is rejected
+    candidates.append(member(source, template, [POOL[6]], list=1, bp_list=1))
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, len(candidates))
+    assert roles(firmware) == [ROLE_LEADER, ROLE_LEADER, "follower", "follower", ROLE_LEADER,
+                               "follower", "follower", "follower", ROLE_LEADER, "follower",
+                               "none"]
+    statuses = check_records(firmware, scheduler)
+    assert statuses.get(0x1A) == 1, f"statuses {statuses}"
+    leaders = {job["INDEX"]: job["BP_LIST"] for job in scheduler.jobs}
+    assert leaders == {0: 0, 1: 2, 4: 3, 8: 3}, f"jobs sent {leaders}"
+    extras = {firmware.records[n]["bp_extra"] for n in range(len(candidates))
+              if firmware.records[n]["follower"]}
+    assert len(firmware.followers) == 6 and extras != {0}, (
+        f"followers {firmware.followers}, BP_EXTRA seen {extras}")
     watchdog.check()
 
 
