@@ -36,6 +36,11 @@ module tmg_regs (
     bp_stable,
     bp_osc,
     bp_noprog,
+    bp_amp,
+    bp_seed,
+    bp_gate_flips,
+    bp_gate_conv,
+    bp_gate_osc,
     wdog_bp,
     wdog_scl,
     wdog_uci,
@@ -108,6 +113,11 @@ module tmg_regs (
   output wire [5:0] bp_stable;
   output wire [5:0] bp_osc;
   output wire [5:0] bp_noprog;
+  output wire [BP_AMP_W-1:0] bp_amp;
+  output wire [BP_SEED_W-1:0] bp_seed;
+  output wire [BP_FLIPS_W-1:0] bp_gate_flips;
+  output wire bp_gate_conv;
+  output wire bp_gate_osc;
   output wire [19:0] wdog_bp;
   output wire [19:0] wdog_scl;
   output wire [19:0] wdog_uci;
@@ -216,6 +226,9 @@ module tmg_regs (
   wire hit_ecc_inject;
   wire hit_internal_err;
   wire hit_wdog_exp;
+  wire hit_bp_amp;
+  wire hit_bp_seed;
+  wire hit_bp_gate;
   wire mapped;
 
   assign hit_id = aligned && (s_apb_paddr == REG_ID);
@@ -252,6 +265,9 @@ module tmg_regs (
   assign hit_ecc_inject = aligned && (s_apb_paddr == REG_ECC_INJECT);
   assign hit_internal_err = aligned && (s_apb_paddr == REG_INTERNAL_ERR);
   assign hit_wdog_exp = aligned && (s_apb_paddr == REG_WDOG_EXP);
+  assign hit_bp_amp = aligned && (s_apb_paddr == REG_BP_AMP);
+  assign hit_bp_seed = aligned && (s_apb_paddr == REG_BP_SEED);
+  assign hit_bp_gate = aligned && (s_apb_paddr == REG_BP_GATE);
 
   assign mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
       hit_scl_en || hit_hp_base_lo || hit_hp_base_hi || hit_hp_size || hit_hp_pi || hit_hp_ci ||
@@ -259,7 +275,8 @@ module tmg_regs (
       hit_cq_base_lo || hit_cq_base_hi || hit_cq_size || hit_cq_pi || hit_cq_ci ||
       hit_bp_shift || hit_bp_stable || hit_bp_osc || hit_bp_noprog || hit_wdog_bp ||
       hit_wdog_scl || hit_wdog_uci || hit_ecc_corr || hit_ecc_uncorr || hit_ecc_first ||
-      hit_ecc_inject || hit_internal_err || hit_wdog_exp;
+      hit_ecc_inject || hit_internal_err || hit_wdog_exp || hit_bp_amp || hit_bp_seed ||
+      hit_bp_gate;
 
   // ===========================================================================
   // Registers
@@ -288,6 +305,11 @@ module tmg_regs (
   reg  [           19:0] wdog_scl_reg;
   reg  [           19:0] wdog_uci_reg;
   reg  [           31:0] ecc_inject_reg;
+  reg  [   BP_AMP_W-1:0] bp_amp_reg;
+  reg  [  BP_SEED_W-1:0] bp_seed_reg;
+  reg  [ BP_FLIPS_W-1:0] bp_gate_flips_reg;
+  reg                    bp_gate_conv_reg;
+  reg                    bp_gate_osc_reg;
 
   // ===========================================================================
   // Write values after the byte strobes
@@ -493,26 +515,31 @@ module tmg_regs (
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_enable_reg <= {IRQ_W{1'b0}};
-      hp_base_lo_reg <= 26'd0;
-      np_base_lo_reg <= 26'd0;
-      cq_base_lo_reg <= 27'd0;
-      hp_base_hi_reg <= {HI_W{1'b0}};
-      np_base_hi_reg <= {HI_W{1'b0}};
-      cq_base_hi_reg <= {HI_W{1'b0}};
-      hp_size_reg    <= {RING_SIZE_W{1'b0}};
-      np_size_reg    <= {RING_SIZE_W{1'b0}};
-      cq_size_reg    <= {RING_SIZE_W{1'b0}};
-      hp_pi_reg      <= {RING_IDX_W{1'b0}};
-      np_pi_reg      <= {RING_IDX_W{1'b0}};
-      cq_ci_reg      <= {RING_IDX_W{1'b0}};
-      bp_shift_reg   <= 2'd0;
-      bp_stable_reg  <= 6'd2;
-      bp_osc_reg     <= 6'd2;
-      bp_noprog_reg  <= 6'd5;
-      wdog_bp_reg    <= 20'h02000;
-      wdog_scl_reg   <= 20'h02000;
-      wdog_uci_reg   <= 20'h10000;
+      irq_enable_reg    <= {IRQ_W{1'b0}};
+      hp_base_lo_reg    <= 26'd0;
+      np_base_lo_reg    <= 26'd0;
+      cq_base_lo_reg    <= 27'd0;
+      hp_base_hi_reg    <= {HI_W{1'b0}};
+      np_base_hi_reg    <= {HI_W{1'b0}};
+      cq_base_hi_reg    <= {HI_W{1'b0}};
+      hp_size_reg       <= {RING_SIZE_W{1'b0}};
+      np_size_reg       <= {RING_SIZE_W{1'b0}};
+      cq_size_reg       <= {RING_SIZE_W{1'b0}};
+      hp_pi_reg         <= {RING_IDX_W{1'b0}};
+      np_pi_reg         <= {RING_IDX_W{1'b0}};
+      cq_ci_reg         <= {RING_IDX_W{1'b0}};
+      bp_shift_reg      <= 2'd0;
+      bp_stable_reg     <= 6'd2;
+      bp_osc_reg        <= 6'd2;
+      bp_noprog_reg     <= 6'd5;
+      wdog_bp_reg       <= 20'h02000;
+      wdog_scl_reg      <= 20'h02000;
+      wdog_uci_reg      <= 20'h10000;
+      bp_amp_reg        <= BP_AMP_RESET;
+      bp_seed_reg       <= BP_SEED_RESET;
+      bp_gate_flips_reg <= BP_GATE_FLIPS_RESET;
+      bp_gate_conv_reg  <= BP_GATE_CONV_RESET;
+      bp_gate_osc_reg   <= BP_GATE_OSC_RESET;
     end else if (write_change) begin
       if (hit_irq_enable) begin
         irq_enable_reg <= (irq_enable_reg & ~byte_mask[IRQ_W-1:0]) | (s_apb_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
@@ -585,6 +612,26 @@ module tmg_regs (
       end
       if (hit_wdog_uci) begin
         wdog_uci_reg <= (wdog_uci_reg & ~byte_mask[19:0]) | (s_apb_pwdata[19:0] & byte_mask[19:0]);
+      end
+
+      // List-mode perturbation and gate
+      if (hit_bp_amp) begin
+        bp_amp_reg <= (bp_amp_reg & ~byte_mask[BP_AMP_W-1:0]) |
+            (s_apb_pwdata[BP_AMP_W-1:0] & byte_mask[BP_AMP_W-1:0]);
+      end
+      if (hit_bp_seed) begin
+        bp_seed_reg <= (bp_seed_reg & ~byte_mask[BP_SEED_W-1:0]) |
+            (s_apb_pwdata[BP_SEED_W-1:0] & byte_mask[BP_SEED_W-1:0]);
+      end
+      if (hit_bp_gate) begin
+        bp_gate_flips_reg <= (bp_gate_flips_reg & ~byte_mask[BP_GATE_FLIPS_LSB+:BP_FLIPS_W]) |
+            (s_apb_pwdata[BP_GATE_FLIPS_LSB+:BP_FLIPS_W] & byte_mask[BP_GATE_FLIPS_LSB+:BP_FLIPS_W]);
+        if (byte_mask[BP_GATE_CONV_BIT]) begin
+          bp_gate_conv_reg <= s_apb_pwdata[BP_GATE_CONV_BIT];
+        end
+        if (byte_mask[BP_GATE_OSC_BIT]) begin
+          bp_gate_osc_reg <= s_apb_pwdata[BP_GATE_OSC_BIT];
+        end
       end
     end
   end
@@ -666,6 +713,13 @@ module tmg_regs (
       hit_ecc_inject:   read_data = ecc_inject_reg;
       hit_internal_err: read_data = internal_err_count;
       hit_wdog_exp:     read_data = wdog_count;
+      hit_bp_amp:       read_data = {{(32 - BP_AMP_W) {1'b0}}, bp_amp_reg};
+      hit_bp_seed:      read_data = {{(32 - BP_SEED_W) {1'b0}}, bp_seed_reg};
+      hit_bp_gate: begin
+        read_data[BP_GATE_FLIPS_LSB+:BP_FLIPS_W] = bp_gate_flips_reg;
+        read_data[BP_GATE_CONV_BIT]              = bp_gate_conv_reg;
+        read_data[BP_GATE_OSC_BIT]               = bp_gate_osc_reg;
+      end
       default:          read_data = 32'd0;
     endcase
 
@@ -733,6 +787,11 @@ module tmg_regs (
   assign wdog_scl      = wdog_scl_reg;
   assign wdog_uci      = wdog_uci_reg;
   assign scl_enable    = scl_enable_reg;
+  assign bp_amp        = bp_amp_reg;
+  assign bp_seed       = bp_seed_reg;
+  assign bp_gate_flips = bp_gate_flips_reg;
+  assign bp_gate_conv  = bp_gate_conv_reg;
+  assign bp_gate_osc   = bp_gate_osc_reg;
   assign ecc_inject    = ecc_inject_reg;
   assign irq           = irq_reg && rst_n;
 

@@ -10,7 +10,7 @@ from cocotbext.apb import ApbHost, Apb4Bus
 
 from front_env import Apb, Watchdog, after_edge, cycles, read, reset, start_clock
 from front_spec import (
-    CLEAR_PULSES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ECC_FIRST_VALID,
+    BP_GATE_CONV, BP_GATE_FLIPS, BP_GATE_OSC, CLEAR_PULSES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, ECC_FIRST_VALID,
     ECC_INJECT_ARM, ID_VALUE, REGISTERS, RING_REGS, addr,
 )
 
@@ -203,7 +203,8 @@ async def test_byte_strobes(dut):
     rng = random.Random(SEED + 1)
     model = RegisterModel()
     names = ["IRQ_ENABLE", "SCL_EN", "HP_BASE_LO", "HP_BASE_HI", "NP_BASE_LO", "CQ_BASE_LO", "BP_SHIFT",
-             "BP_STABLE", "BP_OSC", "BP_NOPROG", "WDOG_BP", "WDOG_SCL", "WDOG_UCI", "ECC_INJECT"]
+             "BP_STABLE", "BP_OSC", "BP_NOPROG", "WDOG_BP", "WDOG_SCL", "WDOG_UCI", "ECC_INJECT",
+             "BP_AMP", "BP_SEED", "BP_GATE"]
     for _ in range(60):
         name = rng.choice(names)
         data = rng.getrandbits(32)
@@ -299,6 +300,60 @@ async def test_scl_enable(dut):
     _, error, waits = await apb.transfer(address, True, 0x0, setup_now=True)
     assert (error, waits) == (0, 0), f"write after reset: error {error}, waits {waits}"
     await check(0x1, "zero written in the first cycle after reset")
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# BP list-mode registers
+# ---------------------------------------------------------------------------
+def list_mode_ports(dut):
+    gate = read(dut.bp_gate_flips) | read(dut.bp_gate_conv) << 16 | read(dut.bp_gate_osc) << 17
+    return {"BP_AMP": read(dut.bp_amp), "BP_SEED": read(dut.bp_seed), "BP_GATE": gate}
+
+
+@cocotb.test()
+async def test_list_mode_registers(dut):
+    """BP_AMP, BP_SEED and BP_GATE reset to their specified values, take
+    each byte under its own strobe, read 0 in unused bits, and drive the
+    engine's settings from the end of the write's access phase."""
+    apb, watchdog = await start(dut, 30000)
+    rng = random.Random(SEED + 9)
+    model = RegisterModel()
+    names = ("BP_AMP", "BP_SEED", "BP_GATE")
+    assert list_mode_ports(dut) == {name: model.values[name] for name in names}, (
+        f"ports after reset {list_mode_ports(dut)}")
+
+    # The gate flags sit in byte 2, away from the flip threshold
+    directed = (
+        ("BP_GATE", 0xFFFFFFFF, 0x4), ("BP_GATE", 0x0, 0x3), ("BP_GATE", 0x0, 0x4),
+        ("BP_GATE", BP_GATE_CONV, 0xF), ("BP_GATE", BP_GATE_OSC | 0x155, 0xF),
+        ("BP_GATE", 0x3FF, 0x2), ("BP_SEED", 0xFFFF_1234, 0x1), ("BP_SEED", 0xABCD_9876, 0xE),
+        ("BP_AMP", 0xFFFF_FFE3, 0xF), ("BP_AMP", 0x1F, 0x0), ("BP_AMP", 0x1F, 0xE),
+    )
+    writes = list(directed) + [(rng.choice(names), rng.getrandbits(32), rng.getrandbits(4))
+                               for _ in range(60)]
+    for name, data, strb in writes:
+        await write_with_pulse(dut, addr(name), data, strb)
+        model.write(name, data, strb)
+        assert list_mode_ports(dut)[name] == model.values[name], (
+            f"{name} port after {data:#x} with strobes {strb:04b}: "
+            f"{list_mode_ports(dut)[name]:#x}, expected {model.values[name]:#x}")
+        got = await apb.read(addr(name))
+        assert got == model.values[name], (
+            f"{name} reads {got:#x} after {data:#x} with strobes {strb:04b}, "
+            f"expected {model.values[name]:#x}")
+    assert model.values["BP_GATE"] & ~(BP_GATE_FLIPS | BP_GATE_CONV | BP_GATE_OSC) == 0
+
+    # Reset restores every field
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await cycles(dut, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    expected = {name: REGISTERS[name][2] for name in names}
+    assert list_mode_ports(dut) == expected, f"ports after the second reset {list_mode_ports(dut)}"
+    for name in names:
+        assert await apb.read(addr(name)) == expected[name]
     watchdog.check()
 
 
