@@ -41,6 +41,9 @@
 #define TMG_REG_ECC_INJECT      0x0ACu
 #define TMG_REG_INTERNAL_ERR    0x0B0u
 #define TMG_REG_WDOG_EXP        0x0B4u
+#define TMG_REG_BP_AMP          0x0C0u
+#define TMG_REG_BP_SEED         0x0C4u
+#define TMG_REG_BP_GATE         0x0C8u
 
 #define TMG_ID_VALUE            0x544D4701u
 
@@ -53,12 +56,24 @@
 #define TMG_WDOG_SCL_RESET      0x02000u
 #define TMG_WDOG_UCI_RESET      0x10000u
 #define TMG_SCL_EN_RESET        0x3u
+#define TMG_BP_AMP_RESET        0x8u
+#define TMG_BP_SEED_RESET       0xACE1u
+#define TMG_BP_GATE_RESET       0x00030002u
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
 #define TMG_BP_SHIFT_MAX        2u
 #define TMG_BP_THRESHOLD_MASK   0x0000003Fu
 #define TMG_WDOG_MASK           0x000FFFFFu
+
+/* ===========================================================================
+ * BP list mode: BP_AMP, BP_SEED and BP_GATE
+ * =========================================================================== */
+#define TMG_BP_AMP_MASK         0x0000001Fu   /* amplitude in 1/16 steps */
+#define TMG_BP_SEED_MASK        0x0000FFFFu
+#define TMG_BP_GATE_FLIPS(v)    ((v) & 0x3FFu)
+#define TMG_BP_GATE_CONV        (1u << 16)
+#define TMG_BP_GATE_OSC         (1u << 17)
 
 /* ===========================================================================
  * Error unit: ECC_FIRST and ECC_INJECT
@@ -165,6 +180,8 @@
 /* Word 2 */
 #define TMG_D_BP_ITER_SHIFT     0
 #define TMG_D_BP_ITER_MASK      0x3Fu
+#define TMG_D_BP_LIST_SHIFT     6
+#define TMG_D_BP_LIST_MASK      0x3u     /* extra BP attempts, needs LIST >= 2 */
 #define TMG_D_BP_SCALE_SHIFT    8
 #define TMG_D_BP_SCALE_MASK     0x1Fu
 #define TMG_D_RNTI_CNT_SHIFT    16
@@ -223,6 +240,8 @@
 #define TMG_BP_ITER_MAX         63u
 #define TMG_BP_SCALE_MIN        1u
 #define TMG_BP_SCALE_MAX        16u
+#define TMG_BP_LIST_MAX         3u
+#define TMG_BP_LIST_L_MIN       2u       /* smallest LIST (log2 L) with BP_LIST > 0 */
 
 /* ===========================================================================
  * Completion record (8 little-endian words)
@@ -255,6 +274,8 @@
 #define TMG_R_RETRIED           (1u << 13)
 #define TMG_R_METRIC_SHIFT      14
 #define TMG_R_METRIC_MASK       0x3FFu
+#define TMG_R_BP_EXTRA_SHIFT    24
+#define TMG_R_BP_EXTRA_MASK     0x3u     /* extra BP attempts run */
 
 /* Word 3 */
 #define TMG_R_LEADER_SHIFT      0

@@ -65,7 +65,7 @@ LIMITS = [
     "LOG2N_MIN", "LOG2N_MAX_DEC", "LOG2N_MAX_ENC", "DCI_K_MIN", "DCI_K_MAX",
     "PBCH_K", "UCI_A_MIN", "UCI_A_MAX", "E_MAX", "OCC_MAX", "RNTI_MAX", "A_MAX",
     "RING_SIZE_MIN", "RING_SIZE_MAX", "DESC_BYTES", "REC_BYTES", "R_PAYLOAD_LSB",
-    "PAYLOAD_W",
+    "PAYLOAD_W", "BP_LIST_MAX", "BP_LIST_L_MIN",
 ]
 
 # Header codes that name a definition under a second name
@@ -293,6 +293,59 @@ def test_error_unit_fields(defs, header, spec):
     assert plain["TMG_ECC_MEM_CACHE"] == defs["ECC_MEM_CACHE"]
 
 
+def parse_list_mode_table(text):
+    """Register, field, (lsb, width) and reset of the list-mode register table."""
+    section = text.split("3.9 BP list mode", 1)[1].split("\n4. Descriptors", 1)[0]
+    rows = []
+    for line in section.splitlines():
+        match = re.match(r"``(\w+)``\s+(\d+)(?::(\d+))?\s+``(\w+)``\s+(0x[0-9A-F]+|\d+)\s", line)
+        if match:
+            register, high, low, field, reset = match.groups()
+            low = int(low) if low is not None else int(high)
+            rows.append((register, field, (low, int(high) - low + 1), int(reset, 0)))
+    return section, rows
+
+
+def test_list_mode_registers(defs, header, spec):
+    plain, fields = header
+    section, rows = parse_list_mode_table(spec)
+    assert {register for register, _, _, _ in rows} == {"BP_AMP", "BP_SEED", "BP_GATE"}, rows
+    composed = {}
+    for register, field, (lsb, width), reset in rows:
+        composed[register] = composed.get(register, 0) | reset << lsb
+        if register != "BP_GATE":
+            assert lsb == 0 and width == defs[f"{register}_W"], register
+            assert plain[f"TMG_{register}_MASK"] == (1 << width) - 1, register
+            assert defs[f"{register}_RESET"] == reset, register
+            continue
+        if width == 1:
+            assert defs[f"BP_GATE_{field}_BIT"] == lsb, field
+            assert plain[f"TMG_BP_GATE_{field}"] == 1 << lsb, field
+        else:
+            assert defs[f"BP_GATE_{field}_LSB"] == lsb, field
+            assert width == defs[f"BP_{field}_W"], field
+            assert fields[f"TMG_BP_GATE_{field}"] == (lsb, (1 << width) - 1), field
+        assert defs[f"BP_GATE_{field}_RESET"] == reset, field
+    table = parse_register_table(spec)
+    for register, value in composed.items():
+        assert table[register][2] == value, f"{register} reset in the register map"
+        assert plain[f"TMG_{register}_RESET"] == value, register
+    named = {f"TMG_BP_GATE_{field}" for register, field, _, _ in rows if register == "BP_GATE"}
+    named |= {"TMG_BP_AMP_MASK", "TMG_BP_SEED_MASK", "TMG_BP_AMP_RESET", "TMG_BP_SEED_RESET",
+              "TMG_BP_GATE_RESET"}
+    in_header = {n for n in list(plain) + list(fields)
+                 if n.startswith(("TMG_BP_AMP", "TMG_BP_SEED", "TMG_BP_GATE"))}
+    assert in_header == named, f"list-mode macros without a table row: {in_header - named}"
+
+    # The generator's rounds in the specification against the shared constants
+    rounds = re.findall(r"v(\d)\s+= \(v(\d) \+ rotl16\(v\d, (\d+)\)\) XOR (0x[0-9A-F]{4})", section)
+    assert [int(n) for n, _, _, _ in rounds] == [1, 2, 3], f"generator rounds {rounds}"
+    for number, previous, rotation, constant in rounds:
+        assert int(previous) == int(number) - 1
+        assert defs[f"BP_HASH_ROT{number}"] == int(rotation), f"round {number} rotation"
+        assert defs[f"BP_HASH_C{number}"] == int(constant, 16), f"round {number} constant"
+
+
 def test_descriptor_fields(defs, header):
     plain, _ = header
     for name, value in defs.items():
@@ -380,7 +433,8 @@ def test_every_header_macro_checked(header, defs):
     plain, fields = header
     known_prefixes = ("TMG_REG_", "TMG_CTRL_", "TMG_STATUS_", "TMG_IRQ_", "TMG_SCL_EN_",
                       "TMG_ECC_", "TMG_D_", "TMG_R_", "TMG_JOB_", "TMG_TERM_",
-                      "TMG_ENGINE_", "TMG_BPC_", "TMG_ST_")
+                      "TMG_ENGINE_", "TMG_BPC_", "TMG_ST_", "TMG_BP_AMP_", "TMG_BP_SEED_",
+                      "TMG_BP_GATE_")
     limits = {RENAMED.get(n, f"TMG_{n}") for n in LIMITS}
     resets = {n for n in plain if n.endswith("_RESET")}
     loose = [n for n in list(plain) + list(fields)
