@@ -203,6 +203,9 @@ Address    Name              Access  Reset        Description
 0x0AC      ``ECC_INJECT``    RW      0            Error injection (section 3.7)
 0x0B0      ``INTERNAL_ERR``  WC      0            Final CRC recheck mismatches, saturating
 0x0B4      ``WDOG_EXP``      WC      0            Engine watchdog expiries, saturating
+0x0C0      ``BP_AMP``        RW      0x8          BP list-mode perturbation amplitude (section 3.9)
+0x0C4      ``BP_SEED``       RW      0xACE1       BP list-mode generator seed (section 3.9)
+0x0C8      ``BP_GATE``       RW      0x30002      Gate of an extra BP attempt (section 3.9)
 =========  ================  ======  ===========  ==========================================
 
 Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
@@ -408,6 +411,73 @@ matter of timing, so the choice is free, and no decision, record field other tha
 ``ENGINE``, or order of records depends on it. ``WDOG_SCL`` is one limit, and each engine
 counts its own job against it.
 
+3.9 BP list mode
+----------------
+
+A decode job with ``BP_EN`` set and ``BP_LIST`` above 0 (section 4.1) runs BP in list mode.
+When a BP attempt misses, the engine can start another attempt on the same slot, with a
+pseudo-random perturbation added to the channel LLRs, and it runs up to ``BP_LIST`` such extra
+attempts before the job goes to SCL. Attempt 0 is the single BP pass that a job with
+``BP_LIST`` 0 runs, and extra attempts are numbered 1 to 3. A job with ``BP_EN`` 0 ignores
+``BP_LIST``. PBCH jobs take the list mode like DCI candidates, and UCI jobs ignore it. The
+fields of the three list-mode registers are given in the following table.
+
+===========  =====  =========  ======  ======================================================
+Register     Bits   Field      Reset   Description
+===========  =====  =========  ======  ======================================================
+``BP_AMP``   4:0    ``AMP``    8       Perturbation amplitude in 1/16 steps, 0 to 31
+``BP_SEED``  15:0   ``SEED``   0xACE1  Seed S of the perturbation generator
+``BP_GATE``  9:0    ``FLIPS``  2       An unconverged attempt whose smallest flip count is at
+                                       most ``FLIPS`` lets the next attempt start
+``BP_GATE``  16     ``CONV``   1       A converged attempt lets the next attempt start
+``BP_GATE``  17     ``OSC``    1       An oscillating attempt lets the next attempt start
+===========  =====  =========  ======  ======================================================
+
+The engine samples these registers, like ``BP_SHIFT`` and the thresholds, when it accepts a
+job, and every attempt of the job uses the values of that moment.
+
+**Attempts.** After attempt a ends with class converged, oscillation or unconverged, attempt
+a + 1 starts when a is below ``BP_LIST`` and the gate allows it, that is when the class is
+converged and ``CONV`` is 1, when the class is oscillation and ``OSC`` is 1, or when the class
+is unconverged and the smallest flip count seen in attempt a (the count that the no-progress
+rule tracks) is at most ``FLIPS``. Otherwise BP ends and the job goes to SCL. A resolved
+attempt reports as a single pass does. An extra attempt reloads the slot from the channel LLR
+store (N/16 rows, SECDED checked like any load), adds the perturbation, applies the
+``BP_SHIFT`` input shift, clears the messages and runs with the job's ``BP_ITER``, ``BP_SCALE``
+and ``TERM`` and the qualifying rule of the architecture document, section 7.6. Its first
+iteration has no previous word, so it never counts as unchanged. The all-zero input rule of
+the architecture document, section 7.2, applies to attempt 0 only, and an attempt 0 that it
+ends is followed by no extra attempt. The BP watchdog restarts at the reload of each attempt.
+Its expiry ends BP at once with class ``WATCHDOG``, and no further attempt starts. An abort
+ends the job at any attempt as it ends a single pass.
+
+**Perturbation.** Attempt a adds d(S, a, i) to the 6-bit channel LLR at codeword position i
+and saturates the sum to -31 to +31, before the input shift. Positions i run from 0 to N - 1
+in the slot's order, so lane l of store row r is position 16 r + l. d is computed from 16-bit
+words as shown below, where every sum is modulo 2^16, rotl16(v, r) rotates v left by r bits,
+and a[1:0] and i[8:0] are the low bits of a and i.
+
+::
+
+    v0  = {5'b0, a[1:0], i[8:0]} XOR S
+    v1  = (v0 + rotl16(v0, 5)) XOR 0x9E37
+    v2  = (v1 + rotl16(v1, 9)) XOR 0x79B9
+    v3  = (v2 + rotl16(v2, 3)) XOR 0x7F4A
+    u1  = v3[3:0] XOR v3[11:8]
+    u2  = v3[7:4] XOR v3[15:12]
+    t   = u1 + u2 - 15
+    |d| = (|t| * AMP + 8) >> 4, and d has the sign of t
+
+t lies in -15 to +15 with a triangular distribution, and the magnitude of d is at most 29. d
+depends only on S, a and i, never on time or on other jobs. Punctured and shortened positions
+keep their values (0 and +31) in every attempt. Which positions they are follows from N, E and
+K alone. With B = N/32, position i lies in sub-block b = floor(i/B) at offset r = i mod B. Let
+p be the index of b in the sub-block interleaver pattern P of TS 38.212 section 5.4.1.1 (so
+P(p) = b), and j = pB + r. When E >= N no position is fixed. When E < N and 16K <= 7E
+(puncturing), position i is fixed when j < N - E, and otherwise (shortening) when j >= E. K is
+the descriptor's K, the 24 CRC bits included. The architecture document (*Temagami-FEC
+architecture*, section 7) gives the reasons for the distribution and the gate.
+
 4. Descriptors
 ==============
 
@@ -431,6 +501,7 @@ Word   Bits      Field           Description
 1      10:0      ``K``           Decode: K including the 24 CRC bits. UCI: payload size A
 1      29:16     ``E``           Rate-matched length in bits
 2      5:0       ``BP_ITER``     BP iteration cap, 1 to 63
+2      7:6       ``BP_LIST``     Extra BP attempts after a miss, 0 to 3 (section 3.9)
 2      12:8      ``BP_SCALE``    BP scaling factor in 1/16 steps, 1 to 16
 2      18:16     ``RNTI_CNT``    Number of RNTIs, 1 to 4 (DCI)
 2      29:24     ``OCC_CNT``     Candidates in the occasion, 1 to 48 (with ``OCC_START``)
@@ -481,8 +552,9 @@ No.   Status                    Failing condition
 8     ``ERR_OCC`` 0x17          DCI with ``OCC_START`` and ``OCC_CNT`` outside 1 to 48
 9     ``ERR_RNTI`` 0x18         DCI with ``RNTI_CNT`` outside 1 to 4
 10    ``ERR_TERM`` 0x19         decode job with ``TERM`` = 3
-11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` set and either ``BP_ITER``
-                                = 0 or ``BP_SCALE`` outside 1 to 16
+11    ``ERR_BP`` 0x1A           decode job with ``BP_EN`` set and ``BP_ITER`` = 0,
+                                ``BP_SCALE`` outside 1 to 16, or ``BP_LIST`` above 0
+                                with ``LIST`` below 2 (L = 1 or 2)
 12    ``ERR_LINK`` 0x1B         ``LINK`` on a PBCH or UCI job
 13    ``ERR_ALIGN`` 0x1C        UCI ``OUT_ADDR`` not 16-byte aligned
 14    ``ERR_OCC_VISIBLE`` 0x1D  DCI with ``OCC_START`` and ``OCC_CNT`` larger than the
@@ -557,8 +629,8 @@ The first descriptor of an occasion has ``OCC_START`` and the number of candidat
 descriptor once visible. When the start descriptor is fetched and passes its checks, the
 block reads all ``OCC_CNT`` descriptors of the occasion once (the scan) and forms the decode
 groups before the first candidate is processed. Candidates whose ``IN_ADDR``, ``CCE``,
-``AGG``, ``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE`` and ``TERM``
-are equal form one group, whose RNTIs are the union of the members' RNTIs. A candidate whose
+``AGG``, ``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE``, ``TERM``
+and ``BP_LIST`` are equal form one group, whose RNTIs are the union of the members' RNTIs. A candidate whose
 RNTIs would bring the union past four distinct values starts a new group with the same key,
 and later candidates of that key join the newest group. The first member in ring order
 leads. Linked candidates, descriptors that fail a field check or whose scan read fails, and
@@ -568,12 +640,12 @@ or its read fails, the rest of the occasion is processed ungrouped in ring order
 The leader is decoded with the union of RNTIs, and its matched RNTI is the lowest passing
 index of the union in ring order of first appearance. A follower is not decoded: its record
 copies the group's outcome (``STATUS`` ``OK`` or ``NOT_FOUND``, ``ENGINE``, ``BP_ITERS``,
-``BP_CLASS``, ``RETRIED``, ``METRIC`` and ``PAYLOAD``) with ``FOLLOWER`` set and ``LEADER``
+``BP_CLASS``, ``BP_EXTRA``, ``RETRIED``, ``METRIC`` and ``PAYLOAD``) with ``FOLLOWER`` set and ``LEADER``
 holding the leader's ring index. Every member's record, the leader's included, reports
 ``FOUND`` only when the matched RNTI is in its own list, with ``RNTI_IDX`` its index in its
 own list (the lowest index where it appears); otherwise it reports ``NOT_FOUND`` with
-``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0. A filtered record keeps ``ENGINE``, ``BP_ITERS``, ``BP_CLASS``,
-``RETRIED`` and ``METRIC`` of the outcome.
+``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0. A filtered record keeps ``ENGINE``, ``BP_ITERS``,
+``BP_CLASS``, ``BP_EXTRA``, ``RETRIED`` and ``METRIC`` of the outcome.
 
 A follower is decoded as a job of its own, with its own RNTIs and ``FOLLOWER`` 0, when its
 leader has no decode outcome (the leader's record has any status other than ``OK`` and
@@ -628,6 +700,13 @@ an SCL expiry after the retry ends it with ``ERR_ECC`` or ``ERR_WATCHDOG``. An e
 watchdog sends the job to SCL with class ``WATCHDOG``, and a UCI watchdog expiry completes the
 job with ``ERR_WATCHDOG``. Each expiry is counted in ``WDOG_EXP`` and sets
 ``IRQ_STATUS.WATCHDOG``.
+
+In the BP list mode (section 3.9) an uncorrectable row on the reload of extra attempt a sends
+the job back to rate recovery like any store error, and the retry resumes BP at attempt a,
+because the earlier attempts would only repeat their misses. A second uncorrectable error
+completes the job with ``ERR_ECC`` as above. A retry after BP has finished, for an SCL store
+error or an SCL watchdog expiry, goes to SCL and keeps ``BP_ITERS``, ``BP_CLASS`` and
+``BP_EXTRA``.
 
 5.6 Abort and drain
 -------------------
@@ -697,6 +776,12 @@ SCL job with both SCL engines free to take it       Section 3.8: idle engine fir
 ``SCL_EN`` write that disables an engine with a     The committed jobs finish on that engine
 job committed to it
 ``SCL_EN`` write of 0 to both bits                  ``SCL_EN`` reads 0x1
+``BP_AMP``, ``BP_SEED``, ``BP_GATE`` or another     Every attempt of the job uses the values
+BP register written while BP runs a job             sampled when BP accepted it, and the new
+                                                    values apply from the next job that BP
+                                                    accepts, a retried job included
+Abort request during an extra BP attempt            As for a single pass, the job completes
+                                                    ``ABORTED``
 Reset while AXI transfers are in flight             Section 2.2: the interconnect and memory are
                                                     reset too, and no old response returns
 ==================================================  ==============================================
@@ -729,6 +814,7 @@ Word   Bits      Field            Description
                                   4 unconverged, 5 watchdog
 2      13        ``RETRIED``      The job was retried after a store error or watchdog
 2      23:14     ``METRIC``       Path metric of the reported SCL path, saturated
+2      25:24     ``BP_EXTRA``     Extra BP attempts run, 0 to 3 (section 3.9)
 3      9:0       ``LEADER``       Ring index of the group leader (followers)
 3..7   31:16...  ``PAYLOAD``      Payload a_0 to a_(A-1): record bits 112 to 255,
                                   a_i at record bit 112 + i (byte 14 + i/8, bit i mod 8)
@@ -739,9 +825,12 @@ Fields that do not apply are 0. A record without ``FOUND`` has ``RNTI``, ``RNTI_
 the payload. ``METRIC`` is the reported path's metric with every normalization offset of
 its decode added back, saturated at 1023. ``ENGINE`` is 0 when a decode job ended outside
 an engine (a read error or an empty slot), and in every record of a UCI job, a rejected
-descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the job's
-finished BP pass, which a later SCL decode keeps, and a BP pass that ended in a second
-store error reports 0 and not run.
+descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the last
+attempt of the job's finished BP pass, and ``BP_EXTRA`` is the number of that attempt, which
+is the number of extra attempts that ran (an attempt runs once its reload starts, and an
+attempt resumed after a store error counts once). A later SCL decode keeps all three. A BP
+pass that ended in a second store error reports ``BP_ITERS`` 0, ``BP_CLASS`` not run and
+``BP_EXTRA`` 0, and a job without BP has ``BP_CLASS`` not run and ``BP_EXTRA`` 0.
 
 An ``ABORTED`` record carries ``PHASE``, ``RING``, ``TAG``, ``SEQ`` and ``STATUS`` only, and
 every other field is 0, whatever the job had done before the abort.

@@ -33,6 +33,10 @@ full byte addresses, ``*_size`` entry counts.
    output                   hp_setup_pulse, np_setup_pulse, cq_setup_pulse   // base or size written
    output [1:0]             bp_shift
    output [5:0]             bp_stable, bp_osc, bp_noprog
+   output [BP_AMP_W-1:0]    bp_amp             // BP_AMP, list-mode amplitude
+   output [BP_SEED_W-1:0]   bp_seed            // BP_SEED
+   output [BP_FLIPS_W-1:0]  bp_gate_flips      // BP_GATE.FLIPS
+   output                   bp_gate_conv, bp_gate_osc   // BP_GATE.CONV, BP_GATE.OSC
    output [19:0]            wdog_bp, wdog_scl, wdog_uci
    output [SCL_EN_W-1:0]    scl_enable         // SCL_EN, never 2'b00
    output [31:0]            ecc_inject
@@ -105,7 +109,10 @@ The occasion scan, the group table and the outcome cache are parts of the comman
 scan's 32-byte reads (words 0 to 7). A leader job carries the union of RNTIs in ``J_RNTI`` and
 ``J_RNTI_CNT``, and a follower is sent to the scheduler only when it is decoded on its own.
 High-priority jobs carry ``J_OUT_ADDR`` = 0. A follower recheck mismatch pulses
-``internal_err_pulse`` together with an uncorrectable cache event.
+``internal_err_pulse`` together with an uncorrectable cache event. ``J_BP_LIST`` carries the
+descriptor's ``BP_LIST`` as written, also when ``BP_EN`` is 0, and the scheduler ignores it
+then. ``Q_BP_EXTRA`` of a result goes to record word 2 and, for a leader, into its cache word,
+so a follower's record copies it.
 
 The cache RAM is not reset, so every cache word has a stored flag, which is reset. A leader
 sets the flag of its word at its retirement when it has a decode outcome, and clears it
@@ -115,7 +122,9 @@ follower whose leader's flag is clear is sent as a job of its own without a cach
 word from before reset or from an older occasion is never read. Both CRC calculators of the
 cache start from zero and take the 24 leading ones as data, after up to seven zeros that fill
 the first beat. Every beat is then a whole byte, and a parity or recheck pass of a payload of
-A bits takes 3 + ceil(A/8) beats.
+A bits takes 3 + ceil(A/8) beats. A cache word uses 206 of its 247 data bits, with the outcome
+flags and fields in bits 39:0, the scrambled parity in bits 63:40, the payload in bits 203:64
+and ``BP_EXTRA`` in bits 205:204, and the unused data bits are written as 0.
 
 The sizes of the command processor are parameters, given in the following table. The
 defaults are the shipped sizes, and a reduced build for the formal proofs sets smaller ones.
