@@ -45,6 +45,7 @@ module rob_order #(
   localparam int RS_METRIC = Q_METRIC_LSB - Q_STATUS_LSB;
   localparam int RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
   localparam int RS_PAYLOAD = Q_PAYLOAD_LSB - Q_STATUS_LSB;
+  localparam int RS_BP_EXTRA = Q_BP_EXTRA_LSB - Q_STATUS_LSB;
 
   // Writer states
   localparam logic [3:0] CPL_IDLE = 4'd0;
@@ -425,6 +426,7 @@ module rob_order #(
     outcome[RS_METRIC+:PM_W]           = u_cmd.cache_rd_metric;
     outcome[RS_LEADER+:RING_IDX_W]     = m_leader[entry];
     outcome[RS_PAYLOAD+:A_MAX]         = u_cmd.cache_rd_payload;
+    outcome[RS_BP_EXTRA+:BP_LIST_W]    = u_cmd.cache_rd_bp_extra;
     return outcome;
   endfunction
 
@@ -483,6 +485,7 @@ module rob_order #(
       record[64+R_BP_CLASS_LSB+:BP_CLASS_W]   = fields[RS_BP_CLASS+:BP_CLASS_W];
       record[64+R_RETRIED_BIT]                = fields[RS_RETRIED];
       record[64+R_METRIC_LSB+:PM_W]           = fields[RS_METRIC+:PM_W];
+      record[64+R_BP_EXTRA_LSB+:R_BP_EXTRA_W] = fields[RS_BP_EXTRA+:R_BP_EXTRA_W];
       record[R_LEADER_LSB+:RING_IDX_W]        = fields[RS_LEADER+:RING_IDX_W];
       record[R_PAYLOAD_LSB+:PAYLOAD_W]        = fields[RS_PAYLOAD+:PAYLOAD_W];
     end
