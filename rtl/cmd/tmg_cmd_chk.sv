@@ -193,6 +193,19 @@ module tmg_cmd_chk #(
   a_result_for_job :
   assert property (@(posedge clk) disable iff (!chk_armed) rst_n && res_take |-> given_reg[res_ring][res_entry]);
 
+  // Check 11 lets a decode job with extra BP attempts through only with a
+  // list of four or more. UCI jobs ignore the BP fields.
+  localparam int J_TYPE_LSB = 5;
+  localparam int J_LIST_LSB = 38;
+  localparam int J_BP_EN_LSB = 40;
+  localparam int J_BP_LIST_LSB = 272;
+  localparam logic [3:0] TYPE_UCI = 4'd3;
+
+  a_job_bp_list_needs_list :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && job_valid && job_data[J_TYPE_LSB+:4] != TYPE_UCI && job_data[J_BP_EN_LSB] &&
+      job_data[J_BP_LIST_LSB+:2] != 2'd0 |-> job_data[J_LIST_LSB+:2] >= 2'd2);
+
   // ===========================================================================
   // Record writes
   // ===========================================================================
