@@ -96,6 +96,11 @@ module tmg_top #(
   wire [              5:0] bp_stable;
   wire [              5:0] bp_osc;
   wire [              5:0] bp_noprog;
+  wire [     BP_AMP_W-1:0] bp_amp;
+  wire [    BP_SEED_W-1:0] bp_seed;
+  wire [   BP_FLIPS_W-1:0] bp_gate_flips;
+  wire                     bp_gate_conv;
+  wire                     bp_gate_osc;
   wire [             19:0] wdog_bp;
   wire [             19:0] wdog_scl;
   wire [             19:0] wdog_uci;
@@ -301,6 +306,9 @@ module tmg_top #(
   wire [              1:0] bp_job_term;
   wire [    BP_ITER_W-1:0] bp_job_iter_cap;
   wire [   BP_SCALE_W-1:0] bp_job_scale;
+  wire [          E_W-1:0] bp_job_e;
+  wire [    BP_LIST_W-1:0] bp_job_list;
+  wire [    BP_LIST_W-1:0] bp_job_attempt;
   wire                     bp_res_valid;
   wire                     bp_res_ready;
   wire [              7:0] bp_res_status;
@@ -309,6 +317,7 @@ module tmg_top #(
   wire [    BP_ITER_W-1:0] bp_res_iters;
   wire [   BP_CLASS_W-1:0] bp_res_class;
   wire [    PAYLOAD_W-1:0] bp_res_payload;
+  wire [    BP_LIST_W-1:0] bp_res_extra;
   wire                     bp_abort_pulse;
   wire [  SCL_ENGINES-1:0] scl_internal_err_pulse;
 
@@ -437,11 +446,11 @@ module tmg_top #(
       .bp_stable         (bp_stable),
       .bp_osc            (bp_osc),
       .bp_noprog         (bp_noprog),
-      .bp_amp            (),
-      .bp_seed           (),
-      .bp_gate_flips     (),
-      .bp_gate_conv      (),
-      .bp_gate_osc       (),
+      .bp_amp            (bp_amp),
+      .bp_seed           (bp_seed),
+      .bp_gate_flips     (bp_gate_flips),
+      .bp_gate_conv      (bp_gate_conv),
+      .bp_gate_osc       (bp_gate_osc),
       .wdog_bp           (wdog_bp),
       .wdog_scl          (wdog_scl),
       .wdog_uci          (wdog_uci),
@@ -819,6 +828,9 @@ module tmg_top #(
       .bp_job_term       (bp_job_term),
       .bp_job_iter_cap   (bp_job_iter_cap),
       .bp_job_scale      (bp_job_scale),
+      .bp_job_e          (bp_job_e),
+      .bp_job_list       (bp_job_list),
+      .bp_job_attempt    (bp_job_attempt),
       .bp_res_valid      (bp_res_valid),
       .bp_res_ready      (bp_res_ready),
       .bp_res_status     (bp_res_status),
@@ -827,6 +839,7 @@ module tmg_top #(
       .bp_res_iters      (bp_res_iters),
       .bp_res_class      (bp_res_class),
       .bp_res_payload    (bp_res_payload),
+      .bp_res_extra      (bp_res_extra),
       .bp_abort_pulse    (bp_abort_pulse)
   );
 
@@ -950,10 +963,18 @@ module tmg_top #(
       .job_term            (bp_job_term),
       .job_iter_cap        (bp_job_iter_cap),
       .job_scale           (bp_job_scale),
+      .job_e               (bp_job_e),
+      .job_list            (bp_job_list),
+      .job_attempt         (bp_job_attempt),
       .cfg_shift           (bp_shift),
       .cfg_stable          (bp_stable),
       .cfg_osc             (bp_osc),
       .cfg_noprog          (bp_noprog),
+      .cfg_amp             (bp_amp),
+      .cfg_seed            (bp_seed),
+      .cfg_gate_flips      (bp_gate_flips),
+      .cfg_gate_conv       (bp_gate_conv),
+      .cfg_gate_osc        (bp_gate_osc),
       .cfg_wdog            (wdog_bp),
       .ld_req_valid        (ld_req_valid[LOADER_BP]),
       .ld_req_ready        (ld_req_ready[LOADER_BP]),
@@ -971,6 +992,7 @@ module tmg_top #(
       .res_iters           (bp_res_iters),
       .res_class           (bp_res_class),
       .res_payload         (bp_res_payload),
+      .res_extra           (bp_res_extra),
       .abort_pulse         (bp_abort_pulse),
       .internal_err_pulse  (bp_internal_err_pulse),
       .wdog_pulse          (bp_wdog_pulse),
@@ -981,7 +1003,8 @@ module tmg_top #(
       .trace_x             (),
       .trace_flips         (),
       .trace_g_pass        (),
-      .trace_crc_pass      ()
+      .trace_crc_pass      (),
+      .trace_attempt       ()
   );
 
   // ===========================================================================
