@@ -203,9 +203,9 @@ Address    Name              Access  Reset        Description
 0x0AC      ``ECC_INJECT``    RW      0            Error injection (section 3.7)
 0x0B0      ``INTERNAL_ERR``  WC      0            Final CRC recheck mismatches, saturating
 0x0B4      ``WDOG_EXP``      WC      0            Engine watchdog expiries, saturating
-0x0C0      ``BP_AMP``        RW      0x8          BP list-mode perturbation amplitude (section 3.9)
+0x0C0      ``BP_AMP``        RW      0x3          BP list-mode perturbation amplitude (section 3.9)
 0x0C4      ``BP_SEED``       RW      0xACE1       BP list-mode generator seed (section 3.9)
-0x0C8      ``BP_GATE``       RW      0x30002      Gate of an extra BP attempt (section 3.9)
+0x0C8      ``BP_GATE``       RW      0x30004      Gate of an extra BP attempt (section 3.9)
 =========  ================  ======  ===========  ==========================================
 
 Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
@@ -425,9 +425,9 @@ fields of the three list-mode registers are given in the following table.
 ===========  =====  =========  ======  ======================================================
 Register     Bits   Field      Reset   Description
 ===========  =====  =========  ======  ======================================================
-``BP_AMP``   4:0    ``AMP``    8       Perturbation amplitude in 1/16 steps, 0 to 31
+``BP_AMP``   4:0    ``AMP``    3       Perturbation amplitude in 1/16 steps, 0 to 31
 ``BP_SEED``  15:0   ``SEED``   0xACE1  Seed S of the perturbation generator
-``BP_GATE``  9:0    ``FLIPS``  2       An unconverged attempt whose smallest flip count is at
+``BP_GATE``  9:0    ``FLIPS``  4       An unconverged attempt whose smallest flip count is at
                                        most ``FLIPS`` lets the next attempt start
 ``BP_GATE``  16     ``CONV``   1       A converged attempt lets the next attempt start
 ``BP_GATE``  17     ``OSC``    1       An oscillating attempt lets the next attempt start
@@ -475,8 +475,9 @@ K alone. With B = N/32, position i lies in sub-block b = floor(i/B) at offset r 
 p be the index of b in the sub-block interleaver pattern P of TS 38.212 section 5.4.1.1 (so
 P(p) = b), and j = pB + r. When E >= N no position is fixed. When E < N and 16K <= 7E
 (puncturing), position i is fixed when j < N - E, and otherwise (shortening) when j >= E. K is
-the descriptor's K, the 24 CRC bits included. The architecture document (*Temagami-FEC
-architecture*, section 7) gives the reasons for the distribution and the gate.
+the descriptor's K, the 24 CRC bits included. The reset values were chosen on the bit-exact
+model, and the architecture document (*Temagami-FEC architecture*, section 7) gives the
+reasons for the distribution, the gate and these values.
 
 4. Descriptors
 ==============
