@@ -85,38 +85,45 @@ module tmg_codecon (
   // Arbitration
   // ===========================================================================
   // The scheduler offers SCL builds ahead of BP builds. A UCI request goes
-  // after both, except that once two BP builds have been taken while it
-  // waits it goes before the next BP build. A granted request is registered
-  // and the build starts in the next cycle.
-  localparam [1:0] UCI_AGED = 2'd2;
+  // after the offered build until four SCL builds, or two BP builds, have
+  // been taken while it waits, and then before the next build of that kind.
+  // A granted request is registered and the build starts in the next cycle.
+  localparam [2:0] UCI_SCL_AGED = 3'd4;
+  localparam [1:0] UCI_BP_AGED = 2'd2;
 
   reg busy_reg;
   reg start_reg;
-  reg [1:0] uci_passed_reg;
-  wire uci_aged;
+  reg [2:0] uci_scl_builds_reg;
+  reg [1:0] uci_bp_builds_reg;
+  wire uci_scl_aged;
+  wire uci_bp_aged;
   wire sched_bp;
-  wire uci_over_bp;
+  wire uci_aged;
   wire accept_sched;
   wire accept_uci;
   wire accept;
 
-  assign uci_aged = uci_passed_reg == UCI_AGED;
+  assign uci_scl_aged = uci_scl_builds_reg == UCI_SCL_AGED;
+  assign uci_bp_aged = uci_bp_builds_reg == UCI_BP_AGED;
   assign sched_bp = cc_req_target == CC_TARGET_BP;
-  assign uci_over_bp = uci_cc_req_valid && uci_aged && sched_bp;
+  assign uci_aged = sched_bp ? uci_bp_aged : uci_scl_aged;
 
   // Gated by rst_n, because the registers see the reset one cycle late
-  assign cc_req_ready = rst_n && !busy_reg && !uci_over_bp;
-  assign uci_cc_req_ready = rst_n && !busy_reg && (!cc_req_valid || (uci_aged && sched_bp));
+  assign cc_req_ready = rst_n && !busy_reg && !(uci_cc_req_valid && uci_aged);
+  assign uci_cc_req_ready = rst_n && !busy_reg && (!cc_req_valid || uci_aged);
   assign accept_sched = cc_req_valid && cc_req_ready;
   assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
   assign accept = accept_sched || accept_uci;
 
-  // BP builds taken while the UCI request waits
+  // Builds taken while the UCI request waits
   always @(posedge clk) begin
     if (!rst_n || !uci_cc_req_valid || accept_uci) begin
-      uci_passed_reg <= 2'd0;
-    end else if (accept_sched && sched_bp && !uci_aged) begin
-      uci_passed_reg <= uci_passed_reg + 2'd1;
+      uci_scl_builds_reg <= 3'd0;
+      uci_bp_builds_reg  <= 2'd0;
+    end else if (accept_sched && sched_bp) begin
+      uci_bp_builds_reg <= uci_bp_builds_reg + 2'd1;
+    end else if (accept_sched) begin
+      uci_scl_builds_reg <= uci_scl_builds_reg + 3'd1;
     end
   end
 

@@ -67,6 +67,7 @@ module tmg_codecon_chk (
   logic [  3:0] lane_written;
   logic [  6:0] lane_positions;
   logic [  1:0] uci_bp_builds;
+  logic [  2:0] uci_scl_builds;
 
   assign accept_sched = cc_req_valid && cc_req_ready;
   assign accept_uci = uci_cc_req_valid && uci_cc_req_ready;
@@ -89,12 +90,20 @@ module tmg_codecon_chk (
     end
   end
 
-  // BP builds taken while the UCI request waits
+  // Builds taken while the UCI request waits, saturating one past the
+  // bound so that an extra build shows
   always_ff @(posedge clk) begin
     if (!rst_n || !uci_cc_req_valid || accept_uci) begin
-      uci_bp_builds <= '0;
-    end else if (accept_sched && (cc_req_target == CC_TARGET_BP) && (uci_bp_builds != 2'd3)) begin
-      uci_bp_builds <= uci_bp_builds + 2'd1;
+      uci_bp_builds  <= '0;
+      uci_scl_builds <= '0;
+    end else if (accept_sched && (cc_req_target == CC_TARGET_BP)) begin
+      if (uci_bp_builds != 2'd3) begin
+        uci_bp_builds <= uci_bp_builds + 2'd1;
+      end
+    end else if (accept_sched) begin
+      if (uci_scl_builds != 3'd5) begin
+        uci_scl_builds <= uci_scl_builds + 3'd1;
+      end
     end
   end
 
@@ -197,19 +206,31 @@ module tmg_codecon_chk (
   a_one_grant :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n) !(accept_sched && accept_uci));
 
-  // SCL builds before UCI builds, and BP builds before a UCI request that
-  // has not yet waited through two BP builds
-  a_scl_before_uci :
+  // SCL builds before a UCI request that has not yet waited through four
+  // SCL builds, and BP builds before one that has not waited through two BP
+  // builds
+  a_scl_before_young_uci :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      uci_cc_req_ready |-> !cc_req_valid || (cc_req_target == CC_TARGET_BP));
+      accept_uci && cc_req_valid && (cc_req_target != CC_TARGET_BP) |-> (uci_scl_builds >= 3'd4));
 
   a_bp_before_young_uci :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
-      accept_uci && cc_req_valid |-> (uci_bp_builds >= 2'd2));
+      accept_uci && cc_req_valid && (cc_req_target == CC_TARGET_BP) |-> (uci_bp_builds >= 2'd2));
+
+  a_aged_uci_before_scl :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      accept_sched && (cc_req_target != CC_TARGET_BP) && uci_cc_req_valid
+      |-> (uci_scl_builds < 3'd4));
 
   a_aged_uci_before_bp :
   assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
       accept_sched && (cc_req_target == CC_TARGET_BP) && uci_cc_req_valid |-> (uci_bp_builds < 2'd2));
+
+  // A UCI request waits for the build in progress, two BP builds and four
+  // SCL builds at most
+  a_uci_wait_bound :
+  assert property (@(posedge clk) disable iff (!chk_armed || !rst_n)
+      uci_cc_req_valid |-> (uci_bp_builds <= 2'd2) && (uci_scl_builds <= 3'd4));
 
   // A free unit takes a waiting request at once
   a_request_taken :
