@@ -129,7 +129,10 @@ class Bench:
         self.engine_waiting = {target: None for target in DECODE_TARGETS}
         self.uci_since = None
         self.uci_bp_builds = 0
+        self.uci_scl_builds = 0
         self.uci_waits = []
+        self.uci_passed = []
+        self.uci_over_scl = 0
         self.cycle = 0
         self.watchdog_cycles = watchdog_cycles
         self.queue = []
@@ -204,6 +207,7 @@ class Bench:
             self.uci_current = self.uci_queue.pop(0)[1]
             self.uci_since = self.cycle
             self.uci_bp_builds = 0
+            self.uci_scl_builds = 0
         if self.uci_current is not None:
             self.drive_uci(self.uci_current)
         else:
@@ -274,17 +278,31 @@ class Bench:
         if sched_taken or uci_taken:
             assert self.open_build is None, "request accepted during a build"
             both_waiting = self.current is not None and self.uci_current is not None
-            # SCL builds go before UCI builds, and BP builds before a UCI
-            # request that has not waited through two BP builds
+            # A UCI request goes after the offered build until it has waited
+            # through four SCL builds (SCL offered) or two BP builds (BP offered)
             if uci_taken and self.current is not None:
-                assert self.current.target == CC_TARGET_BP, (
-                    f"UCI build {self.uci_current} granted while {self.current} waited")
-                assert self.uci_bp_builds >= 2, (
-                    f"UCI build {self.uci_current} granted after {self.uci_bp_builds} BP builds")
-            if sched_taken and self.uci_current is not None and self.current.target == CC_TARGET_BP:
-                assert self.uci_bp_builds < 2, (
-                    f"BP build {self.current} granted while an aged UCI request waited")
-                self.uci_bp_builds += 1
+                if self.current.target == CC_TARGET_BP:
+                    assert self.uci_bp_builds >= 2, (
+                        f"UCI build {self.uci_current} granted after {self.uci_bp_builds} BP "
+                        f"builds while {self.current} waited")
+                else:
+                    assert self.uci_scl_builds >= 4, (
+                        f"UCI build {self.uci_current} granted after {self.uci_scl_builds} SCL "
+                        f"builds while {self.current} waited")
+                    self.uci_over_scl += 1
+            if sched_taken and self.uci_current is not None:
+                if self.current.target == CC_TARGET_BP:
+                    assert self.uci_bp_builds < 2, (
+                        f"BP build {self.current} granted while a UCI request aged by two BP "
+                        f"builds waited")
+                    self.uci_bp_builds += 1
+                else:
+                    assert self.uci_scl_builds < 4, (
+                        f"SCL build {self.current} granted while a UCI request aged by four SCL "
+                        f"builds waited")
+                    self.uci_scl_builds += 1
+            if uci_taken:
+                self.uci_passed.append((self.uci_bp_builds, self.uci_scl_builds))
             if sched_taken:
                 self.decode_waits.append(self.cycle - self.decode_since)
             else:

@@ -17,6 +17,10 @@ DECODE_BUILD_CYCLES = 100
 UCI_BUILD_CYCLES = 120
 UCI_WAIT_BUILDS = 5
 UCI_WAIT_CYCLES = UCI_BUILD_CYCLES + 4 * DECODE_BUILD_CYCLES
+UCI_BP_AGED = 2
+UCI_SCL_AGED = 4
+UCI_BOUND_BUILDS = 1 + UCI_BP_AGED + UCI_SCL_AGED
+UCI_BOUND_CYCLES = UCI_BUILD_CYCLES + (UCI_BP_AGED + UCI_SCL_AGED) * DECODE_BUILD_CYCLES
 
 
 def valid_request(A, E, log2n):
@@ -232,11 +236,14 @@ async def test_scl_after_aged_uci(dut):
             check_build(build)
 
 
-async def load_run(dut, spacing, uci_count, seed):
+async def load_run(dut, spacing, uci_count, seed, scl_log2n=(9,)):
     """Both SCL engines raise a request every spacing cycles, or once their
     last build is done if that is later, and BP raises its next request as
-    soon as the last one is taken, while UCI requests follow one another.
-    Returns the bench and the builds taken during each UCI wait."""
+    soon as the last one is taken, until the last of the UCI requests, which
+    follow one another, is taken.
+    SCL requests take N from scl_log2n. Returns the bench, the builds taken
+    during each UCI wait and the shortest time between two SCL requests of
+    one engine."""
     rng = random.Random(seed)
     bench = Bench(dut, watchdog_cycles=uci_count * 4000 + 4000, scheduler=True)
     await bench.start()
@@ -246,14 +253,20 @@ async def load_run(dut, spacing, uci_count, seed):
     uci_next = 40
     passed = []
     uci_raised = None
+    shortest = None
 
     def decode_request(target):
-        # N = 512 with a large K, the longest decode builds
-        k = rng.randint(120, 164)
-        return Request(JOB_DCI, 9, k, rng.randint(k, 1024), target=target)
+        # N = 512 with a large K gives the longest decode builds
+        if target == CC_TARGET_BP:
+            log2n = 9
+        else:
+            log2n = rng.choice(scl_log2n)
+        k = rng.randint(120, 164) if log2n == 9 else rng.randint(36, min(164, (1 << log2n) - 8))
+        return Request(JOB_DCI, log2n, k, rng.randint(k, 1024), target=target)
 
     while uci_left or bench.uci_current is not None or bench.open_build is not None:
         cycle = bench.cycle + 1
+        loaded = uci_left or bench.uci_queue or bench.uci_current is not None
         done = {id(build) for build in bench.builds}
         for target in DECODE_TARGETS:
             request = outstanding[target]
@@ -266,12 +279,15 @@ async def load_run(dut, spacing, uci_count, seed):
                     outstanding[target] = None
                 elif finished:
                     outstanding[target] = None
-            if outstanding[target] is None and uci_left:
+            if outstanding[target] is None and loaded:
                 if target == CC_TARGET_BP or cycle >= last_raise[target] + spacing:
                     request = decode_request(target)
                     bench.request(request, cycle)
                     outstanding[target] = request
                     if target != CC_TARGET_BP:
+                        gap = cycle - last_raise[target]
+                        if last_raise[target] > 0 and (shortest is None or gap < shortest):
+                            shortest = gap
                         last_raise[target] = cycle
         if uci_left and bench.uci_current is None and not bench.uci_queue and cycle >= uci_next:
             A = rng.choice([rng.randint(12, 19), rng.randint(20, 1706)])
@@ -289,7 +305,9 @@ async def load_run(dut, spacing, uci_count, seed):
     await bench.run_until_idle()
     for build in bench.builds:
         check_build(build)
-    return bench, passed
+    assert len(bench.uci_waits) == uci_count and len(passed) == uci_count
+    assert len(bench.uci_passed) == uci_count
+    return bench, passed, shortest
 
 
 @cocotb.test()
@@ -297,9 +315,13 @@ async def test_uci_wait_long_scl_jobs(dut):
     """Decode requests without a gap, SCL requests 800 cycles apart (D of at
     least 740): a UCI request waits at most five builds and U + 4T cycles, and
     its tables are done within one UCI build after that."""
-    bench, passed = await load_run(dut, spacing=800, uci_count=12, seed=31)
-    assert len(bench.uci_waits) == 12 and len(passed) == 12
-    dut._log.info("UCI waits %s cycles, builds passed %s", bench.uci_waits, passed)
+    bench, passed, shortest = await load_run(dut, spacing=800, uci_count=12, seed=31)
+    dut._log.info("UCI waits %s cycles, builds passed %s, BP and SCL builds passed %s, "
+                  "shortest SCL spacing %d", bench.uci_waits, passed, bench.uci_passed, shortest)
+    assert shortest >= 800
+    # one SCL build an engine at most, so the SCL aging never fires
+    assert bench.uci_over_scl == 0, f"{bench.uci_over_scl} UCI builds went before an SCL build"
+    assert max(scl for _, scl in bench.uci_passed) <= 2
     assert max(passed) <= UCI_WAIT_BUILDS, f"a UCI request waited for {max(passed)} builds"
     assert max(bench.uci_waits) <= UCI_WAIT_CYCLES, (
         f"a UCI request waited {max(bench.uci_waits)} cycles")
@@ -311,19 +333,42 @@ async def test_uci_wait_long_scl_jobs(dut):
 
 @cocotb.test()
 async def test_uci_wait_short_scl_jobs(dut):
-    """SCL requests 300 cycles apart (2T < D < 740): the wait stays within
-    3 + 2 ceil((W + U + T) / D) builds and (D (U + 4T) + 2T (U + T)) / (D - 2T)
+    """SCL requests 300 cycles apart (2T < D < 740): a UCI request waits at
+    most for the build in progress, two BP and four SCL builds, U + 6T
     cycles."""
-    spacing = 300
-    bench, passed = await load_run(dut, spacing=spacing, uci_count=12, seed=37)
-    t, u = DECODE_BUILD_CYCLES, UCI_BUILD_CYCLES
-    limit = (spacing * (u + 4 * t) + 2 * t * (u + t)) / (spacing - 2 * t)
-    dut._log.info("UCI waits %s cycles, builds passed %s, limit %.0f cycles",
-                  bench.uci_waits, passed, limit)
-    for wait, builds in zip(bench.uci_waits, passed):
-        assert wait < limit, f"a UCI request waited {wait} cycles"
-        allowed = 3 + 2 * -(-(wait + u + t) // spacing)
-        assert builds <= allowed, f"a UCI request waited {builds} builds in {wait} cycles"
+    bench, passed, shortest = await load_run(dut, spacing=300, uci_count=12, seed=37)
+    dut._log.info("UCI waits %s cycles, builds passed %s, BP and SCL builds passed %s, "
+                  "shortest SCL spacing %d", bench.uci_waits, passed, bench.uci_passed, shortest)
+    assert 2 * DECODE_BUILD_CYCLES < shortest < 740
+    assert max(bench.uci_waits) <= UCI_BOUND_CYCLES, (
+        f"a UCI request waited {max(bench.uci_waits)} cycles")
+    assert max(passed) < UCI_BOUND_BUILDS, f"a UCI request waited for {max(passed)} builds"
+    for bp, scl in bench.uci_passed:
+        assert bp <= UCI_BP_AGED and scl <= UCI_SCL_AGED, f"{bp} BP and {scl} SCL builds passed"
+
+
+@cocotb.test()
+async def test_uci_wait_scl_without_gap(dut):
+    """Short SCL jobs (N = 64 and 128) on both engines, each raising its next
+    request as soon as its build is done, so an SCL request waits at every
+    free port cycle (D below 2T), with BP requests beside them: every UCI
+    request is taken after at most two BP and four SCL builds besides the
+    build in progress, within U + 6T cycles, and it goes before SCL builds."""
+    bench, passed, shortest = await load_run(dut, spacing=0, uci_count=16, seed=41,
+                                             scl_log2n=(6, 7))
+    dut._log.info("UCI waits %s cycles, builds passed %s, BP and SCL builds passed %s, "
+                  "shortest SCL spacing %d, %d UCI builds before an SCL build",
+                  bench.uci_waits, passed, bench.uci_passed, shortest, bench.uci_over_scl)
+    assert shortest < 2 * DECODE_BUILD_CYCLES, f"SCL requests {shortest} cycles apart"
+    assert max(bench.uci_waits) <= UCI_BOUND_CYCLES, (
+        f"a UCI request waited {max(bench.uci_waits)} cycles")
+    assert max(passed) < UCI_BOUND_BUILDS, f"a UCI request waited for {max(passed)} builds"
+    for bp, scl in bench.uci_passed:
+        assert bp <= UCI_BP_AGED and scl <= UCI_SCL_AGED, f"{bp} BP and {scl} SCL builds passed"
+    # The SCL load never leaves the port free, so every UCI request needs the aging
+    assert bench.uci_over_scl == len(bench.uci_waits), (
+        f"{bench.uci_over_scl} of {len(bench.uci_waits)} UCI builds went before an SCL build")
+    assert all(scl == UCI_SCL_AGED for _, scl in bench.uci_passed)
 
 
 @cocotb.test()
