@@ -782,10 +782,9 @@ completes within a bound set by the watchdog limits and the job sizes while the 
 ring is being drained by firmware.
 
 Code construction builds the tables of SCL jobs first, then those of BP jobs, and those of
-UCI jobs last, but a UCI job whose build has waited through two BP builds goes before the
-next BP build. A UCI job therefore waits a bounded number of builds while SCL jobs are
-long, which is the case at N = 512. SCL jobs shorter than about two builds can delay a UCI
-job's build until the SCL load stops.
+UCI jobs last. A UCI job whose build has waited through four SCL builds goes before the next
+SCL build, and one that has waited through two BP builds goes before the next BP build, so
+a UCI job's build waits for at most seven builds whatever the decode load.
 
 8. Software view
 ================

@@ -330,26 +330,30 @@ its request, so the top routes it to that engine. UCI builds carry ``CC_TARGET_U
 Build order
 -----------
 
-When the port is free, the next build is chosen from the waiting requests in the order of
-the following table. The port takes the next request in the cycle of the done pulse, so it
-never idles while a request waits.
+When the port is free, the next build is chosen from the waiting requests. The scheduler
+offers its best waiting request on ``cc_req_*``, which is an SCL build before a BP build and,
+of two SCL builds, the one that has waited longer (the older job on a tie). The unit takes
+the offered build before a waiting UCI request unless the UCI request is aged against it, as
+given in the following table. The port takes the next request in the cycle of the done pulse,
+so it never idles while a request waits.
 
-===== ============================================ ==========================================
-Rank  Request                                      Chosen by
-===== ============================================ ==========================================
-1     SCL builds, longest waiting first            ``tmg_bsched``, the older job on a tie
-2     UCI request aged by two BP builds            ``tmg_codecon``
-3     BP build                                     ``tmg_bsched``
-4     UCI request                                  ``tmg_codecon``
-===== ============================================ ==========================================
+================= ==================================================
+Offered build     The UCI request goes first after
+================= ==================================================
+SCL build         four SCL builds taken while it waits
+BP build          two BP builds taken while it waits
+none              no build
+================= ==================================================
 
-A UCI request is aged when two BP builds have been taken since it was raised, and it stays
-aged until it is taken. The scheduler offers its best waiting request on ``cc_req_*``. A
-BP request that has not been taken is replaced by an SCL request, so the payload can change
-while ``cc_req_valid`` is high and ``cc_req_ready`` low, but only from BP to SCL.
-``uci_cc_req_ready`` is high when the port is free and no SCL request waits, and it is
-also high over a BP request once the UCI request is aged. ``cc_req_ready`` is low while an
-aged UCI request waits beside a BP request.
+The SCL and BP builds are counted apart from the cycle ``uci_cc_req_valid`` rises, and both
+counts clear when the UCI request is taken. The UCI request is aged against the offered build
+when the count of that kind has reached its limit in the table. A UCI request aged by SCL
+builds alone still goes after a BP build, and one aged by BP builds alone still goes after an
+SCL build. A BP request that has not been taken is replaced by an SCL request, so the payload
+can change while ``cc_req_valid`` is high and ``cc_req_ready`` low, but only from BP to SCL.
+``uci_cc_req_ready`` is high when the port is free and either no build is offered or the UCI
+request is aged against the offered build. ``cc_req_ready`` is low while a UCI request that
+is aged against the offered build waits.
 
 Build waits
 -----------
@@ -365,30 +369,34 @@ it is taken.
 ====================== ======================================= ================================
 Request                Builds waited, at most                  Cycles, at most
 ====================== ======================================= ================================
-SCL                    2                                       U + T = 220
+SCL, D >= 740          2                                       U + T = 220
+SCL, D < 740           3                                       2U + T = 340
 UCI, D >= 740          5                                       U + 4T = 520
-UCI, 2T < D < 740      3 + 2 ceil((W + U + T) / D)             W < (D (U + 4T) + 2T (U + T))
-                                                               / (D - 2T)
-UCI, D <= 2T           no bound                                no bound
+UCI, every D           7                                       U + 6T = 720
 ====================== ======================================= ================================
 
-An SCL request waits for the build in progress and for the other engine's SCL build if
-that request was raised first. Each engine has one next-job buffer and raises its next
-request only when the job in that buffer starts, which is after its build, so no third SCL
-request can pass. A request appears on ``cc_req_*`` one cycle after its engine raises it,
-and a build taken in that cycle counts as the build in progress.
+A UCI request waits for the build in progress and for at most two BP builds and four SCL
+builds, because the unit then takes it ahead of the offered build.
 
-A UCI request waits for the build in progress, for at most two BP builds and for the SCL
-builds taken before it. An SCL request that waits when the UCI request is raised was raised
-at most U + T earlier, and a later request of the same engine comes at least D after the one
-before, so each engine has at most ceil((W + U + T) / D) builds taken within a wait of W
-cycles. With W at most U + (n - 1) T for n builds, the count and the closed form of the
-table follow. D is at least one build and the start of the job, and at least the shortest
-SCL job on the engine. SCL jobs of N = 512 take about 1,000 cycles, so for them D is above
-740. Short SCL jobs can bring D to 2T or below, and so can an abort, because a committed job
-that is cancelled frees its buffer once its build is done, without running. Two engines can
-then keep an SCL request waiting at every free port cycle, and an aged UCI request is taken
-only when that load stops, because it never goes before an SCL build.
+Each engine has one next-job buffer and raises its next request only when the job in that
+buffer starts, which is after its build. A request appears on ``cc_req_*`` one cycle after
+its engine raises it, and a build taken in that cycle counts as the build in progress. While
+the SCL aging does not take effect, an SCL request waits for the build in progress and for
+the other engine's SCL build if that request was raised first, and no third SCL request can
+pass. An SCL request taken during a UCI wait was then raised at most U + T before the UCI
+request. Until an engine has a second SCL build taken in that wait, the wait is at most
+U + 4T (the build in progress, two BP builds and one SCL build of each engine), so two
+requests of one engine taken in it are less than 2U + 5T = 740 cycles apart. For D of at
+least 740 each engine therefore has at most one SCL build taken, the count of SCL builds
+stays at two or below and the aging never takes effect. D is at least one build and the
+start of the job, and at least the shortest SCL job on the engine. SCL jobs of N = 512 take
+about 1,000 cycles, so for them D is above 740.
+
+Short SCL jobs can bring D below 740, and so can an abort, because a committed job that is
+cancelled frees its buffer once its build is done, without running. Below 2T two engines can
+keep an SCL request waiting at every free port cycle, and a UCI request is then taken after
+its fourth SCL build. Only when SCL requests come less than 740 cycles apart can the SCL
+aging take effect, and an SCL request can then also wait for one UCI build.
 
 9. tmg_scl
 ==========
