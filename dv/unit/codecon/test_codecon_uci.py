@@ -236,6 +236,51 @@ async def test_scl_after_aged_uci(dut):
             check_build(build)
 
 
+@cocotb.test()
+async def test_uci_wait_full_bound(dut):
+    """An SCL0 build runs when a UCI request and three BP requests arrive.
+    Two BP builds pass, then both SCL engines raise three requests each
+    during the second BP build: four SCL builds pass, the UCI request goes
+    before the fifth, and the waiting BP request goes last. The UCI request
+    waits for exactly the bound of seven builds."""
+    bench = Bench(dut, watchdog_cycles=20000, scheduler=True)
+    await bench.start()
+    rng = random.Random(43)
+    names = {CC_TARGET_SCL0: "scl0", CC_TARGET_SCL1: "scl1", CC_TARGET_BP: "bp",
+             CC_TARGET_UCI: "uci"}
+
+    def decode(target):
+        k = rng.randint(120, 164)
+        return Request(JOB_DCI, 9, k, rng.randint(k, 1024), target=target)
+
+    for trial in range(3):
+        start = bench.cycle + 1
+        bench.request(decode(CC_TARGET_SCL0), start)
+        while bench.open_build is None:
+            await bench.step()
+        uci = uci_request(rng.randint(20, 1706), 8192, 10)
+        bench.request(uci, bench.cycle + 1)
+        bp_requests = [decode(CC_TARGET_BP) for _ in range(3)]
+        for request in bp_requests:
+            bench.request(request, bench.cycle + 1)
+        while bench.open_build is None or bench.open_build.request is not bp_requests[1]:
+            await bench.step()
+        for _ in range(3):
+            bench.request(decode(CC_TARGET_SCL0), bench.cycle + 1)
+            bench.request(decode(CC_TARGET_SCL1), bench.cycle + 1)
+        await bench.run_until_idle()
+        builds = [build for build in bench.builds if build.accepted >= start]
+        order = [names[build.request.target] for build in builds]
+        assert order == ["scl0", "bp", "bp", "scl0", "scl1", "scl0", "scl1", "uci", "scl0", "scl1",
+                         "bp"], f"trial {trial}: build order {order}"
+        assert bench.uci_passed[-1] == (UCI_BP_AGED, UCI_SCL_AGED)
+        assert bench.uci_waits[-1] <= UCI_BOUND_CYCLES, (
+            f"trial {trial}: the UCI request waited {bench.uci_waits[-1]} cycles")
+        dut._log.info("trial %d: UCI wait %d cycles", trial, bench.uci_waits[-1])
+        for build in builds:
+            check_build(build)
+
+
 async def load_run(dut, spacing, uci_count, seed, scl_log2n=(9,)):
     """Both SCL engines raise a request every spacing cycles, or once their
     last build is done if that is later, and BP raises its next request as
