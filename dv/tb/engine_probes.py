@@ -27,6 +27,7 @@ SCL_INSTANCES = ("u_scl", "u_scl1")
 SCL_NAMES = ("SCL0", "SCL1")
 SCHEDULER = "u_bsched"
 UCI_REQUEST = "uci_cc_req_valid"
+UCI_REQUEST_READY = "uci_cc_req_ready"
 TABLE_TARGET = "tbl_target"
 # table writes of one build may pause for this many cycles
 TABLE_GAP = 4
@@ -73,8 +74,9 @@ class EngineProbe:
     """Cycle stamps of the channel store's write port, of the job and result
     handshakes of BP and of each SCL engine (the scheduler's lanes, lane e
     being engine e), of each SCL engine's store loader, of the watchdog
-    expiries per SCL engine and of the code-construction requests, sampled
-    at every rising edge of clk."""
+    expiries per SCL engine, of the code-construction requests with the
+    cycle in which each was taken, and of every table write's target,
+    sampled at every rising edge of clk."""
 
     dut: object
     monitor: object = None
@@ -89,6 +91,10 @@ class EngineProbe:
     tables: list = field(default_factory=list)
     # (cycle, slot) of every rate-recovery start, the start of a slot's use
     allocations: list = field(default_factory=list)
+    # (cycle, CC_TARGET_*) of every request that code construction took, in order
+    takes: list = field(default_factory=list)
+    # (cycle, CC_TARGET_*) of every table write
+    table_log: list = field(default_factory=list)
 
     def __post_init__(self):
         dut = self.dut
@@ -98,6 +104,7 @@ class EngineProbe:
         self.scheduler = getattr(dut, SCHEDULER)
         self.engines = [getattr(dut, name) for name in SCL_INSTANCES]
         self.uci_requester = find_port(dut, UCI_REQUEST)
+        self.uci_taker = find_port(dut, UCI_REQUEST_READY)
         self.table_writer = find_instance(dut, TABLE_TARGET)
         self.task = cocotb.start_soon(self._run())
 
@@ -173,10 +180,16 @@ class EngineProbe:
             # table builds waiting for code construction
             if _bit(scheduler.cc_req_valid):
                 self._extend(self.builds, cycle, _word(scheduler.cc_req_target))
+                if _bit(scheduler.cc_req_ready):
+                    self.takes.append((cycle, _word(scheduler.cc_req_target)))
             if self.uci_requester is not None and _bit(self.uci_requester):
                 self._extend(self.uci_builds, cycle)
+                if self.uci_taker is not None and _bit(self.uci_taker):
+                    self.takes.append((cycle, D.CC_TARGET_UCI))
             if self.table_writer is not None and _bit(self.table_writer.tbl_valid):
-                self._extend(self.tables, cycle, _word(self.table_writer.tbl_target), TABLE_GAP)
+                target = _word(self.table_writer.tbl_target)
+                self._extend(self.tables, cycle, target, TABLE_GAP)
+                self.table_log.append((cycle, target))
 
     def slot_occupancy(self, first, last):
         """(cycles of [first, last] with every store slot held, most slots held).
