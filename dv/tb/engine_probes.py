@@ -29,6 +29,7 @@ SCHEDULER = "u_bsched"
 UCI_REQUEST = "uci_cc_req_valid"
 UCI_REQUEST_READY = "uci_cc_req_ready"
 TABLE_TARGET = "tbl_target"
+CC_READY = "cc_req_ready"
 # table writes of one build may pause for this many cycles
 TABLE_GAP = 4
 
@@ -105,7 +106,7 @@ class EngineProbe:
         self.engines = [getattr(dut, name) for name in SCL_INSTANCES]
         self.uci_requester = find_port(dut, UCI_REQUEST)
         self.uci_taker = find_port(dut, UCI_REQUEST_READY)
-        self.table_writer = find_instance(dut, TABLE_TARGET)
+        self.table_writer = find_instance(dut, TABLE_TARGET, CC_READY)
         self.task = cocotb.start_soon(self._run())
 
     def jobs_of(self, engine):
@@ -258,10 +259,11 @@ class EngineProbe:
                     None)
 
 
-def find_instance(dut, name):
-    """The first instance directly inside the top that has a port `name`."""
+def find_instance(dut, name, *others):
+    """The first instance directly inside the top that has a port `name` and
+    every port of `others`."""
     for child in dut:
-        if getattr(child, name, None) is not None:
+        if all(getattr(child, port, None) is not None for port in (name,) + others):
             return child
     return None
 
