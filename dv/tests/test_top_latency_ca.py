@@ -5,6 +5,7 @@ import os
 
 import cocotb
 
+from build_order import TARGET_NAMES
 from engines import BOTH, NAMES, ONLY, SCL0, SCL1, set_scl_enable, wait_until
 from tb.bp_setup import bp_fields, chosen_registers
 from tb.defs import D
@@ -14,11 +15,14 @@ from test_top_latency import E, K, LIST_LOG2, LOG2N, TARGET_CYCLES
 from test_top_uci import UciTest
 from tmg_model.layout import RING_HP, RING_NP
 
-# first guesses, replaced by what each trial measures
+# first guesses, replaced by what each arrangement measures
 DECODE_GUESS = 900
-LEAD_GUESS = 250
-OFFSETS = (-40, 0, 40)
-UCI_DELAYS = (0, 20, 40, 60)
+LEAD_GUESS = 210
+DISPATCH_GUESS = 90
+UCI_REQUEST_GUESS = 30
+OFFSETS = (-12, 0, 12)
+# cycles by which U's table request is aimed ahead of M's dispatch
+UCI_AIMS = (50, 56, 62, 68)
 TRIAL_CYCLES = 60_000
 
 
@@ -32,17 +36,21 @@ class SclLatencyContended(UciTest):
     """SCL latency of a BP-off job M (N = 512, K = 164, L = 8) on each engine,
     from the last LLR row written to its slot to its SCL result, while the
     other engine loads a job and the table builds of a BP job and of a UCI
-    job are ahead of M's own (design review R24).
+    job are pending (design review R24).
 
     The other engine is given a running job X and a committed job O with
-    only that engine enabled; both engines are then enabled, a UCI job U is
-    published on the normal ring and, a few cycles later, a BP-on job P and
-    M on the high-priority ring, timed so that M's LLRs are stored as X ends
-    and O starts to load. M commits to the idle engine. For each trial the
-    probe tells how many cycles of M's store load met the other engine's,
-    and whether the BP and the UCI build were both requested and not yet
-    written when rate recovery started M. The target applies to every
-    trial, and each engine needs a trial with both kinds of contention."""
+    only that engine enabled, and both engines are then enabled. A BP-on
+    job P and M are published on the high-priority ring at a time that the
+    previous arrangement measured, so that M's LLRs are stored as X ends and
+    O starts to load, and a UCI job U follows on the normal ring, timed so
+    that its table request is raised just before rate recovery starts P.
+    U's build then runs past M's dispatch while P's BP build waits behind
+    it. M commits to the idle engine. The
+    first arrangement on each engine calibrates these times and is not a
+    trial. Every trial must reach the full contention: M's store load meets
+    the other engine's, and the BP and the UCI build are both requested and
+    not yet written when rate recovery starts M. A trial that misses it
+    fails, and the target applies to every trial."""
 
     backpressure = 0.0
     read_latency = (2, 8)
@@ -55,33 +63,40 @@ class SclLatencyContended(UciTest):
         self.probe = EngineProbe(env.dut, env.monitor)
         self.decode = DECODE_GUESS
         self.lead = LEAD_GUESS
+        self.dispatch_lead = DISPATCH_GUESS
+        self.uci_lead = UCI_REQUEST_GUESS
         results = {SCL0: [], SCL1: []}
         for measured in (SCL0, SCL1):
+            calibration = await self.trial(measured, 0, UCI_AIMS[0])
+            self.logger.info(f"calibration on {NAMES[measured]}: latency "
+                             f"{calibration['latency']}, contention "
+                             f"{'reached' if calibration['reached'] else 'not reached'}")
             for offset in choices("TB_OFFSETS", OFFSETS):
-                for delay in choices("TB_UCI_DELAYS", UCI_DELAYS):
-                    results[measured].append(await self.trial(measured, offset, delay))
+                for aim in choices("TB_UCI_AIMS", UCI_AIMS):
+                    results[measured].append(await self.trial(measured, offset, aim))
         await env.finish()
         self.finish_check()
 
         failures = []
         for measured in (SCL0, SCL1):
             trials = results[measured]
-            contended = [trial for trial in trials if trial["load_met"] and trial["builds_met"]]
+            missed = [trial["name"] for trial in trials if not trial["reached"]]
+            contended = [trial for trial in trials if trial["reached"]]
             worst = max(trial["latency"] for trial in trials)
             worst_contended = max((trial["latency"] for trial in contended), default=None)
-            print(f"SCL latency contended: {NAMES[measured]} worst {worst} cycles over "
-                  f"{len(trials)} trials, {worst_contended} over the {len(contended)} trials with "
-                  f"the other engine loading and BP and UCI builds outstanding (target "
-                  f"{TARGET_CYCLES})", flush=True)
+            print(f"SCL latency contended: {NAMES[measured]} worst {worst_contended} cycles over "
+                  f"the {len(contended)} of {len(trials)} trials with the other engine loading "
+                  f"and BP and UCI builds pending (target {TARGET_CYCLES}); worst of all trials "
+                  f"{worst}", flush=True)
             if worst > TARGET_CYCLES:
                 failures.append(f"{NAMES[measured]}: {worst} cycles")
-            if not contended:
-                failures.append(f"{NAMES[measured]}: no trial met the other engine's load and "
-                                "BP and UCI builds ahead of its own")
+            if missed:
+                failures.append(f"{NAMES[measured]}: trials {', '.join(missed)} did not reach "
+                                "the other engine's load with BP and UCI builds pending")
         if failures:
             raise AssertionError("; ".join(failures))
 
-    async def trial(self, measured, offset, delay):
+    async def trial(self, measured, offset, aim):
         fw, jobs, env, probe = self.fw, self.jobs, self.env, self.probe
         other = 1 - measured
         await fw.wait_records(TRIAL_CYCLES)
@@ -101,26 +116,32 @@ class SclLatencyContended(UciTest):
         await set_scl_enable(fw, BOTH)
         x_job = probe.jobs_of(other)[started]
 
-        # P, M and U timed against the end of X
+        # P and M timed against the end of X, U against M's dispatch
         publish_at = x_job.accepted + self.decode - self.lead + offset
-        while env.monitor.cycle < publish_at - delay:
-            await env.cycles(1)
-        uci = self.uci_job(1706, 8192, 10)
-        uci.label = "U, A1706 E8192"
-        await self.submit_uci(RING_NP, [uci])
         while env.monitor.cycle < publish_at:
             await env.cycles(1)
-        published = env.monitor.cycle
         taken = len(probe.jobs_of(measured))
-        bp_job = jobs.dci(64, 108, log2n=7, list_log2=3, es_n0_db=-4.0, label="P, BP on",
+        bp_job = jobs.dci(40, 64, log2n=6, list_log2=3, es_n0_db=-4.0, label="P, BP on",
                           **bp_fields())
         m_job = jobs.dci(K, E, log2n=LOG2N, list_log2=LIST_LOG2, es_n0_db=2.0,
                          label=f"M on {NAMES[measured]}")
+        pm_published = env.monitor.cycle
         await fw.submit(RING_HP, [bp_job, m_job])
+        uci_at = pm_published + self.dispatch_lead - self.uci_lead - aim
+        while env.monitor.cycle < uci_at:
+            await env.cycles(1)
+        uci = self.uci_job(1706, 8192, 10)
+        uci.label = "U, A1706 E8192"
+        requests = len(probe.uci_builds)
+        published = env.monitor.cycle
+        await self.submit_uci(RING_NP, [uci])
         await fw.wait_records(TRIAL_CYCLES)
+        if len(probe.uci_builds) <= requests:
+            raise AssertionError(f"trial {NAMES[measured]} {offset:+d}: no UCI table request")
+        uci_raised = probe.uci_builds[requests].first
 
         # rate recovery takes P and then M
-        starts = [(cycle, slot) for cycle, slot in probe.allocations if cycle > published]
+        starts = [(cycle, slot) for cycle, slot in probe.allocations if cycle > pm_published]
         if len(starts) < 2:
             raise AssertionError(f"trial {NAMES[measured]} {offset:+d}: {len(starts)} store "
                                  "slots taken for P and M")
@@ -134,7 +155,9 @@ class SclLatencyContended(UciTest):
         latency = m_run.result - stored
         if x_job.result is not None:
             self.decode = x_job.result - x_job.accepted
-        self.lead = stored - published
+        self.lead = stored - pm_published
+        self.dispatch_lead = dispatched - pm_published
+        self.uci_lead = uci_raised - published
 
         # contention
         own = [span for span in probe.loads[measured]
@@ -143,7 +166,7 @@ class SclLatencyContended(UciTest):
         load_met = probe.loading(other, m_run.accepted, load_end)
         own_target = D.CC_TARGET_SCL if measured == SCL0 else D.CC_TARGET_SCL1
         request = next((span for span in probe.builds
-                        if span.kind == own_target and span.first > published), None)
+                        if span.kind == own_target and span.first > pm_published), None)
         if request is None:
             raise AssertionError(f"trial {NAMES[measured]} {offset:+d}: no table build "
                                  f"requested for M on {NAMES[measured]}")
@@ -152,13 +175,22 @@ class SclLatencyContended(UciTest):
                  if probe.outstanding(target, dispatched)]
         tables = probe.table_writes(own_target, request.first)
         builds_met = len(ahead) == 2
-        self.logger.info(f"trial {NAMES[measured]} offset {offset:+d} UCI {delay}: latency "
-                         f"{latency}; M's load {m_run.accepted}..{load_end} met {load_met} "
-                         f"cycles of {NAMES[other]} loading; M dispatched at {dispatched} with "
-                         f"{' and '.join(ahead) or 'no'} builds outstanding, its build requested "
-                         f"at {request.first}, tables written {tables.first if tables else None}"
-                         f"..{tables.last if tables else None}, LLRs stored at {stored}")
-        return {"latency": latency, "load_met": load_met, "builds_met": builds_met}
+        reached = load_met > 0 and builds_met
+        name = f"{NAMES[measured]} {offset:+d}/{aim}"
+        self.logger.info(f"trial {name}: latency {latency}; M's load {m_run.accepted}..{load_end} "
+                         f"met {load_met} cycles of {NAMES[other]} loading; M dispatched at "
+                         f"{dispatched} with {' and '.join(ahead) or 'no'} builds pending, its "
+                         f"build requested at {request.first}, tables written "
+                         f"{tables.first if tables else None}..{tables.last if tables else None}, "
+                         f"LLRs stored at {stored}; U requested at {uci_raised}; contention "
+                         f"{'reached' if reached else 'NOT reached'}")
+        last = tables.last if tables else m_run.accepted
+        uci_tables = probe.table_writes(D.CC_TARGET_UCI, uci_raised)
+        self.logger.info(f"U's tables written {uci_tables.first if uci_tables else None}.."
+                         f"{uci_tables.last if uci_tables else None}; builds taken: " + " ".join(
+            f"{TARGET_NAMES.get(target)}@{cycle}" for cycle, target in probe.takes
+            if pm_published <= cycle <= last))
+        return {"latency": latency, "reached": reached, "name": name}
 
 
 @cocotb.test()
