@@ -18,11 +18,9 @@ from tmg_model.layout import RING_HP, RING_NP
 # first guesses, replaced by what each arrangement measures
 DECODE_GUESS = 900
 LEAD_GUESS = 210
-DISPATCH_GUESS = 90
-UCI_REQUEST_GUESS = 30
-OFFSETS = (-12, 0, 12)
-# cycles by which U's table request is aimed ahead of M's dispatch
-UCI_AIMS = (50, 56, 62, 68)
+OFFSETS = (-8, -5, -2, 1, 4, 7)
+# UCI jobs of U, the second with a shorter build
+UCI_JOBS = ((1706, 8192, 10), (1013, 3001, 10))
 TRIAL_CYCLES = 60_000
 
 
@@ -39,18 +37,18 @@ class SclLatencyContended(UciTest):
     job are pending (design review R24).
 
     The other engine is given a running job X and a committed job O with
-    only that engine enabled, and both engines are then enabled. A BP-on
-    job P and M are published on the high-priority ring at a time that the
-    previous arrangement measured, so that M's LLRs are stored as X ends and
-    O starts to load, and a UCI job U follows on the normal ring, timed so
-    that its table request is raised just before rate recovery starts P.
-    U's build then runs past M's dispatch while P's BP build waits behind
-    it. M commits to the idle engine. The
-    first arrangement on each engine calibrates these times and is not a
-    trial. Every trial must reach the full contention: M's store load meets
-    the other engine's, and the BP and the UCI build are both requested and
-    not yet written when rate recovery starts M. A trial that misses it
-    fails, and the target applies to every trial."""
+    only that engine enabled, and both engines are then enabled. A UCI job U
+    on the normal ring, then a BP-on job P and M on the high-priority ring,
+    are published at a time that the previous arrangement measured, so
+    that M's LLRs are stored as X ends and O starts to load. U reaches the
+    encoder a few cycles before rate recovery starts P, its build is taken
+    at once and runs past M's dispatch, and P's BP build waits behind it.
+    M commits to the idle engine. The first arrangement on each engine
+    calibrates the timing and is not a trial. Every trial must reach the
+    full contention: M's store load meets the other engine's, and the BP and
+    the UCI build are both requested and not yet written when rate recovery
+    starts M. A trial that misses it fails, and the target applies to every
+    trial."""
 
     backpressure = 0.0
     read_latency = (2, 8)
@@ -63,17 +61,15 @@ class SclLatencyContended(UciTest):
         self.probe = EngineProbe(env.dut, env.monitor)
         self.decode = DECODE_GUESS
         self.lead = LEAD_GUESS
-        self.dispatch_lead = DISPATCH_GUESS
-        self.uci_lead = UCI_REQUEST_GUESS
         results = {SCL0: [], SCL1: []}
         for measured in (SCL0, SCL1):
-            calibration = await self.trial(measured, 0, UCI_AIMS[0])
+            calibration = await self.trial(measured, 0, 0)
             self.logger.info(f"calibration on {NAMES[measured]}: latency "
                              f"{calibration['latency']}, contention "
                              f"{'reached' if calibration['reached'] else 'not reached'}")
             for offset in choices("TB_OFFSETS", OFFSETS):
-                for aim in choices("TB_UCI_AIMS", UCI_AIMS):
-                    results[measured].append(await self.trial(measured, offset, aim))
+                for uci_index in range(len(UCI_JOBS)):
+                    results[measured].append(await self.trial(measured, offset, uci_index))
         await env.finish()
         self.finish_check()
 
@@ -96,7 +92,7 @@ class SclLatencyContended(UciTest):
         if failures:
             raise AssertionError("; ".join(failures))
 
-    async def trial(self, measured, offset, aim):
+    async def trial(self, measured, offset, uci_index):
         fw, jobs, env, probe = self.fw, self.jobs, self.env, self.probe
         other = 1 - measured
         await fw.wait_records(TRIAL_CYCLES)
@@ -125,16 +121,14 @@ class SclLatencyContended(UciTest):
                           **bp_fields())
         m_job = jobs.dci(K, E, log2n=LOG2N, list_log2=LIST_LOG2, es_n0_db=2.0,
                          label=f"M on {NAMES[measured]}")
-        pm_published = env.monitor.cycle
-        await fw.submit(RING_HP, [bp_job, m_job])
-        uci_at = pm_published + self.dispatch_lead - self.uci_lead - aim
-        while env.monitor.cycle < uci_at:
-            await env.cycles(1)
-        uci = self.uci_job(1706, 8192, 10)
-        uci.label = "U, A1706 E8192"
+        # U first, so its build starts before P's BP request is raised
+        A, uci_e, uci_log2n = UCI_JOBS[uci_index]
+        uci = self.uci_job(A, uci_e, uci_log2n)
+        uci.label = f"U, A{A} E{uci_e}"
         requests = len(probe.uci_builds)
-        published = env.monitor.cycle
+        pm_published = env.monitor.cycle
         await self.submit_uci(RING_NP, [uci])
+        await fw.submit(RING_HP, [bp_job, m_job])
         await fw.wait_records(TRIAL_CYCLES)
         if len(probe.uci_builds) <= requests:
             raise AssertionError(f"trial {NAMES[measured]} {offset:+d}: no UCI table request")
@@ -145,6 +139,7 @@ class SclLatencyContended(UciTest):
         if len(starts) < 2:
             raise AssertionError(f"trial {NAMES[measured]} {offset:+d}: {len(starts)} store "
                                  "slots taken for P and M")
+        p_dispatched = starts[0][0]
         dispatched, m_slot = starts[1]
         m_run = next((job for job in probe.jobs_of(measured)[taken:] if job.slot == m_slot),
                      None)
@@ -156,8 +151,6 @@ class SclLatencyContended(UciTest):
         if x_job.result is not None:
             self.decode = x_job.result - x_job.accepted
         self.lead = stored - pm_published
-        self.dispatch_lead = dispatched - pm_published
-        self.uci_lead = uci_raised - published
 
         # contention
         own = [span for span in probe.loads[measured]
@@ -176,13 +169,14 @@ class SclLatencyContended(UciTest):
         tables = probe.table_writes(own_target, request.first)
         builds_met = len(ahead) == 2
         reached = load_met > 0 and builds_met
-        name = f"{NAMES[measured]} {offset:+d}/{aim}"
+        name = f"{NAMES[measured]} {offset:+d} {uci.label}"
         self.logger.info(f"trial {name}: latency {latency}; M's load {m_run.accepted}..{load_end} "
                          f"met {load_met} cycles of {NAMES[other]} loading; M dispatched at "
                          f"{dispatched} with {' and '.join(ahead) or 'no'} builds pending, its "
                          f"build requested at {request.first}, tables written "
                          f"{tables.first if tables else None}..{tables.last if tables else None}, "
-                         f"LLRs stored at {stored}; U requested at {uci_raised}; contention "
+                         f"LLRs stored at {stored}; U requested at {uci_raised}, P dispatched at "
+                         f"{p_dispatched}; contention "
                          f"{'reached' if reached else 'NOT reached'}")
         last = tables.last if tables else m_run.accepted
         uci_tables = probe.table_writes(D.CC_TARGET_UCI, uci_raised)
