@@ -21,7 +21,8 @@ UCI_LONGEST = (1706, 8192, 10)
 # the tight limit sits this far above the encode bound plus the wait bound, for
 # the payload read and output writes that share the bus with the decode load
 BUS_ALLOWANCE = 100
-HP_RING = 16
+# a DCI candidate reaches an engine within this many cycles of an idle one
+IDLE_LIMIT = 300
 
 
 # ===========================================================================
@@ -97,6 +98,7 @@ class UciWaitLoad(UciTest):
     uci_start = 1_500
     need_aged = False
     long_scl_only = True
+    one_uci_at_a_time = True
 
     def short_bp(self, label):
         """A short BP-on candidate that the model's BP pass resolves."""
@@ -141,9 +143,9 @@ class UciWaitLoad(UciTest):
             job = self.uci_job(A, E, log2n)
             job.label = f"U{index}, A{A} E{E}"
             await self.put(RING_NP, job)
-            # one UCI job at a time, because a second one held the decode jobs
-            # behind it until the encoder was free (the known issue below)
-            while self.env.scoreboard.pending(RING_NP):
+            # one UCI job at a time, because a queued one holds the decode
+            # jobs until the encoder is free (UciQueueStall)
+            while self.one_uci_at_a_time and self.env.scoreboard.pending(RING_NP):
                 await env.cycles(4)
             await env.cycles(self.uci_gaps[index % len(self.uci_gaps)])
 
@@ -298,47 +300,19 @@ class UciWaitTightWatchdog(UciWaitLoad):
 # ===========================================================================
 # SCL build ahead of an aged UCI request (design review R30)
 # ===========================================================================
-class SclBeforeAgedUci(UciWaitLoad):
-    """Bursts of four short BP-on candidates and four BP-off candidates
-    (N = 512, E = 200, so their LLRs are fetched quickly) in turn on idle
-    engines, with a UCI job published at a different time in each burst:
-    BP and SCL builds come close together, so the UCI request can age while
-    BP-off candidates commit to the SCL engines.
-    At every SCL commit that finds an aged UCI request and a BP request
+class SclBeforeAgedUci(UciWaitShortScl):
+    """The short-SCL load with many small UCI jobs, so that UCI requests meet
+    BP and SCL requests waiting at the free port often enough to age. At
+    every SCL commit that finds an aged UCI request and a BP request
     waiting, the SCL build is taken right after the build in progress and
     the other engine's SCL build raised before it, ahead of both. At least
     one such commit must be seen."""
 
-    bursts = 16
-    uci_offsets = tuple(range(-30, 211, 16))
-    uci_cases = ((200, 1100, 10), (64, 400, 9), (360, 1088, 10))
+    rounds = 16
+    uci_jobs = 80
+    uci_cases = ((20, 100, 7), (40, 120, 7), (12, 64, 6), (19, 80, 6), (30, 96, 7))
+    uci_start = 800
     need_aged = True
-
-    async def uci_at(self, cycle, job):
-        while self.env.monitor.cycle < cycle:
-            await self.env.cycles(1)
-        await self.put(RING_NP, job)
-
-    async def feed_hp(self):
-        fw, env = self.fw, self.env
-        for number in range(self.bursts):
-            await fw.wait_records(60_000)
-            offset = self.uci_offsets[number % len(self.uci_offsets)]
-            A, E, log2n = self.uci_cases[number % len(self.uci_cases)]
-            uci_job = self.uci_job(A, E, log2n)
-            uci_job.label = f"U{number}, A{A} E{E}"
-            burst = []
-            for index in range(4):
-                burst.append(self.short_bp(f"BP on {number}.{index}"))
-                burst.append(self.jobs.dci(164, 200, log2n=9, list_log2=3, es_n0_db=4.0,
-                                           label=f"BP off {number}.{index}"))
-            uci = cocotb.start_soon(self.uci_at(env.monitor.cycle + offset, uci_job))
-            for job in burst:
-                await self.put(RING_HP, job)
-            await uci
-
-    async def feed_np(self):
-        return
 
     def check_order(self):
         super().check_order()
@@ -383,6 +357,59 @@ class SclBeforeAgedUci(UciWaitLoad):
         return taken is None or taken > cycle
 
 
+# ===========================================================================
+# Decode beside queued UCI jobs
+# ===========================================================================
+class UciQueueStall(UciWaitLoad):
+    """The long load with the UCI jobs published all at once, so that UCI
+    jobs wait on the normal ring while the encoder is busy. High-priority
+    jobs are committed first, so BP and the SCL engines must keep taking
+    the waiting DCI candidates: no span of more than IDLE_LIMIT cycles may
+    pass with BP and both SCL engines idle while a published DCI candidate
+    has no record."""
+
+    one_uci_at_a_time = False
+
+    async def scenario(self):
+        self.records_at = []
+        self.env.scoreboard.record_listeners.append(
+            lambda entry, record: self.records_at.append((entry, self.env.monitor.cycle)))
+        await super().scenario()
+
+    def check_order(self):
+        super().check_order()
+        probe = self.probe
+        busy = [(job.accepted, job.result_taken) for job in probe.scl_jobs + probe.bp_jobs
+                if job.result_taken not in (None, -1)]
+        waiting = [(entry.published, cycle) for entry, cycle in self.records_at
+                   if entry.ring == RING_HP]
+        first = min(start for start, _ in waiting)
+        last = max(end for _, end in waiting)
+        engaged = bytearray(last - first + 1)
+        pending = bytearray(last - first + 1)
+        for flags, spans in ((engaged, busy), (pending, waiting)):
+            for start, end in spans:
+                for cycle in range(max(start, first), min(end, last) + 1):
+                    flags[cycle - first] = 1
+        longest = run_length = 0
+        at = start_of_run = None
+        for offset in range(last - first + 1):
+            if pending[offset] and not engaged[offset]:
+                if run_length == 0:
+                    start_of_run = first + offset
+                run_length += 1
+                if run_length > longest:
+                    longest, at = run_length, start_of_run
+            else:
+                run_length = 0
+        print(f"Decode beside queued UCI jobs: longest span with BP and both SCL engines idle "
+              f"and a DCI candidate waiting {longest} cycles (from cycle {at}; limit "
+              f"{IDLE_LIMIT})", flush=True)
+        if longest > IDLE_LIMIT:
+            raise AssertionError(f"BP and both SCL engines idle for {longest} cycles from cycle "
+                                 f"{at} while DCI candidates waited behind queued UCI jobs")
+
+
 @cocotb.test()
 async def uci_wait_reset_watchdog(dut):
     await run(UciWaitLoad)
@@ -401,3 +428,8 @@ async def uci_wait_short_scl_jobs(dut):
 @cocotb.test()
 async def scl_build_before_aged_uci(dut):
     await run(SclBeforeAgedUci)
+
+
+@cocotb.test()
+async def decode_beside_queued_uci(dut):
+    await run(UciQueueStall)
