@@ -115,8 +115,20 @@ T39   Top level: carrier-aggregation occasion,       ``top_occasion_ca``   At mo
       two cells of 48 candidates, BP on for the      (``_s2``, ``_s3``,    slot occupancy reported
       first; with SCL1 off and BP on for both        ``_side``)
 T40   Top level: SCL latency on each engine while    ``top_latency_ca``    At most 1,200 cycles;
-      the other engine loads and BP and UCI builds   (``_short``)          contention seen on each
-      are ahead of its own (design review R24)                             engine
+      the other engine loads and BP and UCI builds   (``_short``)          contention reached in
+      are pending (design review R24)                                      every trial
+T41   Top level: UCI jobs beside a steady DCI load   ``top_uci_wait``      Records vs model, no
+      with BP on and off that keeps both SCL                               ``WDOG_EXP``, build rank
+      engines and BP busy, with N = 512 and with                           at every take, UCI and
+      N = 64 SCL jobs, ``WDOG_UCI`` at reset and                           SCL waits within the
+      just above the wait and encode bounds                                code-construction bounds
+      (design review R29)
+T42   Top level: SCL commits beside an aged UCI      ``top_uci_wait_r30``  SCL build right after
+      request and a waiting BP request (design                             the build in progress
+      review R30)                                                          and the other engine's
+T43   Top level: DCI candidates beside UCI jobs      ``top_uci_queue``     BP or an SCL engine busy
+      queued on the normal ring                                            whenever a candidate
+                                                                           waits, within 300 cycles
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -169,7 +181,13 @@ inside ``tmg_top``, the scheduler's per-engine job, result and watchdog lanes
 code-construction request and BP handshakes, the store loader request of each engine
 (``u_scl.ld_req_valid``, ``u_scl1.ld_req_valid``) and the UCI encoder's table request, to
 tell which engine ran a job, when the other one loaded and which table builds were
-requested. Every top-level run also reads the scheduler's ``scl_commit_pulse`` and
+requested. T41 to T43 also read the takes of code construction's two request ports
+(``u_bsched.cc_req_valid``, ``cc_req_ready`` and ``cc_req_target``, and
+``u_uci_enc.uci_cc_req_valid`` with ``uci_cc_req_ready``) and its table write port
+(``u_codecon.tbl_valid`` and ``tbl_target``), which give the sequence of build targets,
+because the build order does not reach the ports. An SCL build request is taken as raised by its engine's commit
+(``scl_commit_pulse``), up to two cycles early, and a BP request is seen only while the
+scheduler offers it. Every top-level run also reads the scheduler's ``scl_commit_pulse`` and
 ``scl_commit_kind``: a commit to an engine that ``SCL_EN`` does not enable, or a tie given to
 SCL1, fails the test. T37 checks that every commit starts on its engine, and it checks each
 commit with no start, result, other commit or ``SCL_EN`` write within three cycles against
