@@ -77,7 +77,8 @@ class UciWaitLoad(UciTest):
     candidates that BP resolves keep the high-priority ring full, so both
     SCL engines and BP take jobs back to back, while UCI jobs on the normal
     ring follow one another and wait for their tables. Every record is the
-    model's, no UCI watchdog expires, and code construction follows the rank
+    model's, no UCI watchdog expires, BP or an SCL engine holds a job
+    whenever a candidate waits, and code construction follows the rank
     rule at every take. Every SCL job has N = 512, for which the
     code-construction specification bounds a UCI request's wait by 5 builds
     and 520 cycles, and its tables are written within a build's time of its
@@ -99,6 +100,7 @@ class UciWaitLoad(UciTest):
     need_aged = False
     long_scl_only = True
     one_uci_at_a_time = True
+    require_decode_waits = True
 
     def short_bp(self, label):
         """A short BP-on candidate that the model's BP pass resolves."""
@@ -165,6 +167,9 @@ class UciWaitLoad(UciTest):
         self.port_times = UciPortTimes(env)
         self.uci_list = []
         self.publishing = Lock()
+        self.records_at = []
+        env.scoreboard.record_listeners.append(
+            lambda entry, record: self.records_at.append((entry, env.monitor.cycle)))
         self.load_start = env.monitor.cycle
         feeders = [cocotb.start_soon(self.feed_hp()), cocotb.start_soon(self.feed_np())]
         for feeder in feeders:
@@ -256,11 +261,47 @@ class UciWaitLoad(UciTest):
             if len(order.scl_commits(engine)) < 4:
                 raise AssertionError(f"{NAMES[engine]} took {len(order.scl_commits(engine))} "
                                      "jobs during the load")
-        if decode_seen < len(waits) // 2:
+        if self.require_decode_waits and decode_seen < len(waits) // 2:
             raise AssertionError(f"only {decode_seen} of {len(waits)} UCI requests waited for a "
                                  "decode build")
         if self.need_aged and not aged:
             raise AssertionError("no UCI request was passed by two BP builds")
+        self.check_engines_busy()
+
+
+    def check_engines_busy(self):
+        """BP or an SCL engine holds a job whenever a DCI candidate waits for
+        its record, but for spans of at most IDLE_LIMIT cycles."""
+        probe = self.probe
+        busy = [(job.accepted, job.result_taken) for job in probe.scl_jobs + probe.bp_jobs
+                if job.result_taken not in (None, -1)]
+        waiting = [(entry.published, cycle) for entry, cycle in self.records_at
+                   if entry.ring == RING_HP]
+        first = min(start for start, _ in waiting)
+        last = max(end for _, end in waiting)
+        engaged = bytearray(last - first + 1)
+        pending = bytearray(last - first + 1)
+        for flags, spans in ((engaged, busy), (pending, waiting)):
+            for start, end in spans:
+                for cycle in range(max(start, first), min(end, last) + 1):
+                    flags[cycle - first] = 1
+        longest = run_length = 0
+        at = start_of_run = None
+        for offset in range(last - first + 1):
+            if pending[offset] and not engaged[offset]:
+                if run_length == 0:
+                    start_of_run = first + offset
+                run_length += 1
+                if run_length > longest:
+                    longest, at = run_length, start_of_run
+            else:
+                run_length = 0
+        print(f"Decode beside UCI jobs: longest span with BP and both SCL engines idle "
+              f"and a DCI candidate waiting {longest} cycles (from cycle {at}; limit "
+              f"{IDLE_LIMIT})", flush=True)
+        if longest > IDLE_LIMIT:
+            raise AssertionError(f"BP and both SCL engines idle for {longest} cycles from cycle "
+                                 f"{at} while DCI candidates waited")
 
 
 class UciWaitShortScl(UciWaitLoad):
@@ -369,45 +410,8 @@ class UciQueueStall(UciWaitLoad):
     has no record."""
 
     one_uci_at_a_time = False
-
-    async def scenario(self):
-        self.records_at = []
-        self.env.scoreboard.record_listeners.append(
-            lambda entry, record: self.records_at.append((entry, self.env.monitor.cycle)))
-        await super().scenario()
-
-    def check_order(self):
-        super().check_order()
-        probe = self.probe
-        busy = [(job.accepted, job.result_taken) for job in probe.scl_jobs + probe.bp_jobs
-                if job.result_taken not in (None, -1)]
-        waiting = [(entry.published, cycle) for entry, cycle in self.records_at
-                   if entry.ring == RING_HP]
-        first = min(start for start, _ in waiting)
-        last = max(end for _, end in waiting)
-        engaged = bytearray(last - first + 1)
-        pending = bytearray(last - first + 1)
-        for flags, spans in ((engaged, busy), (pending, waiting)):
-            for start, end in spans:
-                for cycle in range(max(start, first), min(end, last) + 1):
-                    flags[cycle - first] = 1
-        longest = run_length = 0
-        at = start_of_run = None
-        for offset in range(last - first + 1):
-            if pending[offset] and not engaged[offset]:
-                if run_length == 0:
-                    start_of_run = first + offset
-                run_length += 1
-                if run_length > longest:
-                    longest, at = run_length, start_of_run
-            else:
-                run_length = 0
-        print(f"Decode beside queued UCI jobs: longest span with BP and both SCL engines idle "
-              f"and a DCI candidate waiting {longest} cycles (from cycle {at}; limit "
-              f"{IDLE_LIMIT})", flush=True)
-        if longest > IDLE_LIMIT:
-            raise AssertionError(f"BP and both SCL engines idle for {longest} cycles from cycle "
-                                 f"{at} while DCI candidates waited behind queued UCI jobs")
+    # the stall below keeps the decode builds away from the UCI requests
+    require_decode_waits = False
 
 
 @cocotb.test()
