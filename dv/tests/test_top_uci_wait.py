@@ -342,18 +342,51 @@ class UciWaitTightWatchdog(UciWaitLoad):
 # SCL build ahead of an aged UCI request (design review R30)
 # ===========================================================================
 class SclBeforeAgedUci(UciWaitShortScl):
-    """The short-SCL load with many small UCI jobs, so that UCI requests meet
-    BP and SCL requests waiting at the free port often enough to age. At
-    every SCL commit that finds an aged UCI request and a BP request
-    waiting, the SCL build is taken right after the build in progress and
-    the other engine's SCL build raised before it, ahead of both. At least
-    one such commit must be seen."""
+    """Bursts of a short BP-on candidate that BP resolves and two short BP-off
+    candidates in turn, on idle engines, with a UCI job published at a
+    different point of each burst: BP requests come as BP starts each
+    candidate and SCL requests fill the port between them, so a UCI request
+    can age while BP-off candidates commit to the SCL engines. At every SCL
+    commit that finds an aged UCI request and a BP request waiting, the SCL
+    build is taken right after the build in progress and the other engine's
+    SCL build raised before it, ahead of both. At least one such commit must
+    be seen."""
 
-    rounds = 16
-    uci_jobs = 80
-    uci_cases = ((20, 100, 7), (40, 120, 7), (12, 64, 6), (19, 80, 6), (30, 96, 7))
-    uci_start = 800
+    bursts = 14
+    burst_groups = 5
+    uci_offsets = tuple(range(0, 400, 30))
+    uci_cases = ((20, 100, 7), (40, 120, 7), (12, 64, 6))
     need_aged = True
+
+    async def uci_at(self, cycle, job):
+        while self.env.monitor.cycle < cycle:
+            await self.env.cycles(1)
+        await self.put(RING_NP, job)
+
+    async def feed_hp(self):
+        fw, env = self.fw, self.env
+        for number in range(self.bursts):
+            await fw.wait_records(60_000)
+            offset = self.uci_offsets[number % len(self.uci_offsets)]
+            A, E, log2n = self.uci_cases[number % len(self.uci_cases)]
+            uci_job = self.uci_job(A, E, log2n)
+            uci_job.label = f"U{number}, A{A} E{E}"
+            burst = []
+            for index in range(self.burst_groups):
+                burst.append(self.short_bp(f"BP on {number}.{index}"))
+                burst += [self.jobs.dci(40, 64, log2n=6, list_log2=0, es_n0_db=3.0,
+                                        label=f"BP off {number}.{index}.{second}")
+                          for second in range(2)]
+            uci = cocotb.start_soon(self.uci_at(env.monitor.cycle + offset, uci_job))
+            async with self.publishing:
+                for job in burst:
+                    await fw.wait_space(RING_HP, 1)
+                    fw.stage(RING_HP, job)
+                await fw.publish(RING_HP)
+            await uci
+
+    async def feed_np(self):
+        return
 
     def check_order(self):
         super().check_order()
