@@ -1,7 +1,6 @@
 # ---------------------------------------------------------------------------
 # build_order.py : code-construction build order and wait bounds
 # ---------------------------------------------------------------------------
-import math
 from dataclasses import dataclass, field
 
 from tb.defs import D
@@ -9,12 +8,14 @@ from tb.defs import D
 # build waits of the code-construction unit specification, section 8
 BUILD_CYCLES = 100
 UCI_BUILD_CYCLES = 120
-SCL_WAIT_BUILDS = 2
-SCL_WAIT_CYCLES = UCI_BUILD_CYCLES + BUILD_CYCLES
-UCI_LONG_GAP = 740
-UCI_WAIT_BUILDS_LONG = 5
-UCI_WAIT_CYCLES_LONG = UCI_BUILD_CYCLES + 4 * BUILD_CYCLES
+LONG_GAP = 740
+SCL_WAIT_LONG = (2, UCI_BUILD_CYCLES + BUILD_CYCLES)
+SCL_WAIT_SHORT = (3, 2 * UCI_BUILD_CYCLES + BUILD_CYCLES)
+UCI_WAIT_LONG = (5, UCI_BUILD_CYCLES + 4 * BUILD_CYCLES)
+UCI_WAIT_ANY = (7, UCI_BUILD_CYCLES + 6 * BUILD_CYCLES)
+# a UCI request goes before the offered build after this many of its kind
 AGED_BP_BUILDS = 2
+AGED_SCL_BUILDS = 4
 
 # an SCL request is raised in the cycle after its commit, and the probe's
 # commit stamp may lie a cycle off
@@ -27,15 +28,13 @@ SCL_TARGETS = (D.CC_TARGET_SCL, D.CC_TARGET_SCL1)
 
 def uci_bound(shortest_gap):
     """(builds, cycles) that a UCI request may wait, from the shortest time D
-    between two SCL build requests of one engine; None where no bound holds."""
-    T, U = BUILD_CYCLES, UCI_BUILD_CYCLES
-    if shortest_gap is None or shortest_gap >= UCI_LONG_GAP:
-        return UCI_WAIT_BUILDS_LONG, UCI_WAIT_CYCLES_LONG
-    if shortest_gap <= 2 * T:
-        return None
-    cycles = (shortest_gap * (U + 4 * T) + 2 * T * (U + T)) / (shortest_gap - 2 * T)
-    builds = 3 + 2 * math.ceil((cycles + U + T) / shortest_gap)
-    return builds, math.ceil(cycles)
+    between two SCL build requests of one engine (None: D of 740 or more)."""
+    return UCI_WAIT_LONG if shortest_gap is None or shortest_gap >= LONG_GAP else UCI_WAIT_ANY
+
+
+def scl_bound(shortest_gap):
+    """(builds, cycles) that an SCL request may wait."""
+    return SCL_WAIT_LONG if shortest_gap is None or shortest_gap >= LONG_GAP else SCL_WAIT_SHORT
 
 
 @dataclass
@@ -166,9 +165,18 @@ class BuildOrder:
         return any(span.kind == D.CC_TARGET_BP and span.first <= cycle <= span.last
                    for span in self.probe.builds)
 
-    def bp_taken_between(self, first, last):
+    def taken_between(self, targets, first, last):
+        """Builds of `targets` taken from cycle `first` to cycle `last`."""
         return sum(1 for build in self.builds
-                   if build.target == D.CC_TARGET_BP and first < build.taken <= last)
+                   if build.target in targets and first <= build.taken <= last)
+
+    def bp_taken_between(self, first, last):
+        return self.taken_between((D.CC_TARGET_BP,), first, last)
+
+    def aged(self, uci, cycle):
+        """(against SCL, against BP) for a UCI request waiting at a take in `cycle`."""
+        return (self.taken_between(SCL_TARGETS, uci.raised, cycle - 1) >= AGED_SCL_BUILDS,
+                self.taken_between((D.CC_TARGET_BP,), uci.raised, cycle - 1) >= AGED_BP_BUILDS)
 
     def in_progress(self, cycle):
         """The build taken before `cycle` whose tables were still written at it."""
@@ -208,11 +216,22 @@ class BuildOrder:
             if scl_waiting or uci_waiting or (build.target != D.CC_TARGET_BP
                                               and self.offered_bp(cycle)):
                 contested += 1
-            if build.target in (D.CC_TARGET_BP, D.CC_TARGET_UCI) and scl_waiting:
+            if build.target == D.CC_TARGET_BP and scl_waiting:
                 self.violations.append(
-                    f"cycle {cycle}: {build.name} build taken while "
+                    f"cycle {cycle}: BP build taken while "
                     + ", ".join(f"{other.name} (committed at {other.raised})"
                                 for other in scl_waiting) + " waits")
+            if build.target == D.CC_TARGET_UCI and build.raised is not None:
+                against_scl, against_bp = self.aged(build, cycle)
+                if scl_waiting and not against_scl:
+                    self.violations.append(
+                        f"cycle {cycle}: UCI build taken while {scl_waiting[0].name} "
+                        f"(committed at {scl_waiting[0].raised}) waits, before its "
+                        f"{AGED_SCL_BUILDS}th SCL build")
+                elif not scl_waiting and self.offered_bp(cycle) and not against_bp:
+                    self.violations.append(
+                        f"cycle {cycle}: UCI build taken over an offered BP request before "
+                        f"its {AGED_BP_BUILDS}nd BP build since its raise at {build.raised}")
             if build.target in SCL_TARGETS and build.raised is not None:
                 older = [other for other in scl_waiting
                          if other.raised < build.raised - COMMIT_SKEW]
@@ -221,20 +240,13 @@ class BuildOrder:
                         f"cycle {cycle}: {build.name} build (committed at {build.raised}) "
                         f"taken before the older {older[0].name} (committed at "
                         f"{older[0].raised})")
-            if build.target == D.CC_TARGET_BP:
-                for uci in uci_waiting:
-                    aged = self.bp_taken_between(uci.raised, cycle - 1)
-                    if aged >= AGED_BP_BUILDS:
-                        self.violations.append(
-                            f"cycle {cycle}: BP build taken while the UCI request raised at "
-                            f"{uci.raised} waits after {aged} BP builds")
-            if build.target == D.CC_TARGET_UCI and self.offered_bp(cycle) \
-                    and build.raised is not None:
-                aged = self.bp_taken_between(build.raised, cycle - 1)
-                if aged < AGED_BP_BUILDS:
+            for uci in uci_waiting:
+                against_scl, against_bp = self.aged(uci, cycle)
+                if (build.target in SCL_TARGETS and against_scl) or \
+                        (build.target == D.CC_TARGET_BP and against_bp):
                     self.violations.append(
-                        f"cycle {cycle}: UCI build taken over an offered BP request after "
-                        f"{aged} BP builds since its raise at {build.raised}")
+                        f"cycle {cycle}: {build.name} build taken while the UCI request raised "
+                        f"at {uci.raised} waits aged against it")
         return contested
 
     def check_built(self):
@@ -245,9 +257,12 @@ class BuildOrder:
                 self.violations.append(f"{build.name} build taken at {build.taken}: last table "
                                        f"write at {build.last_write}, more than {limit} cycles")
 
-    def check_scl_waits(self):
+    def check_scl_waits(self, shortest_gap=None):
         """An SCL request waits for the build in progress and for the other
-        engine's SCL build raised before it, and nothing else; returns the waits."""
+        engine's SCL build raised before it, and for a UCI build only where
+        SCL requests come less than LONG_GAP apart; returns the waits."""
+        most_builds, most_cycles = scl_bound(shortest_gap)
+        uci_allowed = shortest_gap is not None and shortest_gap < LONG_GAP
         waits = []
         for build in self.builds:
             if build.target not in SCL_TARGETS or build.raised is None:
@@ -265,9 +280,10 @@ class BuildOrder:
             other = [passed for passed in later
                      if not (passed.target in SCL_TARGETS and passed.target != build.target
                              and passed.raised is not None
-                             and passed.raised <= build.raised + COMMIT_SKEW)]
-            if other or wait.builds > SCL_WAIT_BUILDS \
-                    or wait.cycles > SCL_WAIT_CYCLES + COMMIT_SKEW:
+                             and passed.raised <= build.raised + COMMIT_SKEW)
+                     and not (uci_allowed and passed.target == D.CC_TARGET_UCI)]
+            if other or wait.builds > most_builds \
+                    or wait.cycles > most_cycles + COMMIT_SKEW:
                 names = ", ".join(f"{passed.name} at {passed.taken}" for passed in wait.passed)
                 self.violations.append(
                     f"{build.name} request committed at {build.raised}, taken at {build.taken} "

@@ -4,7 +4,8 @@
 import cocotb
 from cocotb.triggers import Lock
 
-from build_order import (AGED_BP_BUILDS, BUILD_CYCLES, SCL_TARGETS, BuildOrder, uci_bound)
+from build_order import (AGED_BP_BUILDS, AGED_SCL_BUILDS, BUILD_CYCLES, SCL_TARGETS, BuildOrder,
+                         uci_bound)
 from engines import NAMES, SCL0, SCL1
 from tb.bp_setup import CHOSEN, bp_fields, bp_outcome, chosen_registers
 from tb.defs import D
@@ -195,13 +196,11 @@ class UciWaitLoad(UciTest):
         self.order = order
         contested = order.check_rank()
         order.check_built()
-        scl_waits = order.check_scl_waits()
-
         # every SCL job of the long load has N = 512, which the specification
-        # places in the row of D of 740 cycles or more
+        # places in the rows of D of 740 cycles or more
         gap = order.shortest_scl_gap(env.commits)
-        bound = uci_bound(None if self.long_scl_only else gap)
-        most_builds, most_cycles = bound if bound is not None else (None, None)
+        scl_waits = order.check_scl_waits(None if self.long_scl_only else gap)
+        most_builds, most_cycles = uci_bound(None if self.long_scl_only else gap)
         waits = order.uci_waits()
         if len(waits) != len(self.uci_list):
             order.raise_violations("build order")
@@ -218,11 +217,12 @@ class UciWaitLoad(UciTest):
                          f"another request waited; shortest time between two commits of one "
                          f"engine {gap} cycles")
         faults = []
-        decode_seen = aged = 0
+        decode_seen = aged = scl_aged = 0
         for job, wait in zip(self.uci_list, waits):
             bp = sum(1 for build in wait.passed if build.target == D.CC_TARGET_BP)
             scl = sum(1 for build in wait.passed if build.target in SCL_TARGETS)
             aged += bp >= AGED_BP_BUILDS
+            scl_aged += scl >= AGED_SCL_BUILDS
             decode = bp + scl + (wait.in_progress is not None
                                  and wait.in_progress.target != D.CC_TARGET_UCI)
             decode_seen += decode > 0
@@ -234,11 +234,10 @@ class UciWaitLoad(UciTest):
                              f", {bp} BP, {scl} SCL); tables done {built} cycles after the "
                              f"raise; payload read to last output response {span}; builds "
                              f"{order.sequence_text(wait.raised - 150, wait.taken + 150)}")
-            if bound is not None and (wait.builds > most_builds or wait.cycles > most_cycles):
+            if wait.builds > most_builds or wait.cycles > most_cycles:
                 faults.append(f"{job.label} waited {wait.builds} builds and {wait.cycles} "
                               f"cycles")
             if (job.desc.K, job.desc.E, job.desc.log2n) == UCI_LONGEST and span is not None \
-                    and bound is not None \
                     and span > UCI_ENCODE_CYCLES + most_cycles + BUS_ALLOWANCE:
                 faults.append(f"{job.label}: {span} cycles from its payload read to its last "
                               "output response")
@@ -246,8 +245,8 @@ class UciWaitLoad(UciTest):
         deepest = max(wait.builds for wait in waits)
         print(f"UCI table wait: at most {longest} cycles and {deepest} builds over "
               f"{len(waits)} UCI jobs, {decode_seen} behind decode builds, {aged} passed by "
-              f"{AGED_BP_BUILDS} BP builds (bound "
-              f"{f'{most_cycles} cycles, {most_builds} builds' if bound else 'none'} at D = {gap}); "
+              f"{AGED_BP_BUILDS} BP builds, {scl_aged} by {AGED_SCL_BUILDS} SCL builds (bound "
+              f"{most_cycles} cycles, {most_builds} builds at D = {gap}); "
               f"{contested} builds taken while another request waited; SCL "
               f"requests waited at most {max((wait.builds for wait in scl_waits), default=0)} "
               f"builds; WDOG_UCI "
@@ -306,12 +305,9 @@ class UciWaitLoad(UciTest):
 
 class UciWaitShortScl(UciWaitLoad):
     """The load with short BP-off candidates (N = 64, L = 1) in place of the
-    long ones, so the SCL engines raise build requests far more often. The
-    specification bounds the UCI wait only while the shortest time between
-    two SCL requests of one engine is above two builds, and the bound of
-    the measured gap is checked where it applies. The UCI watchdog at its
-    reset value must not expire, which the architecture requires of any
-    decode load."""
+    long ones, so the SCL engines raise build requests far more often and
+    the wait bounds for SCL requests less than 740 cycles apart apply. The
+    UCI watchdog at its reset value must not expire."""
 
     long_scl_only = False
     long_per_round = 6
@@ -347,10 +343,11 @@ class SclBeforeAgedUci(UciWaitShortScl):
     different point of each burst: BP requests come as BP starts each
     candidate and SCL requests fill the port between them, so a UCI request
     can age while BP-off candidates commit to the SCL engines. At every SCL
-    commit that finds an aged UCI request and a BP request waiting, the SCL
-    build is taken right after the build in progress and the other engine's
-    SCL build raised before it, ahead of both. At least one such commit must
-    be seen."""
+    commit that finds a UCI request aged by two BP builds and a BP request
+    waiting, the SCL build is taken right after the build in progress and
+    the other engine's SCL build raised before it, ahead of both, unless
+    four SCL builds have aged the UCI request meanwhile. At least one such
+    commit must be seen."""
 
     bursts = 14
     burst_groups = 5
@@ -402,9 +399,13 @@ class SclBeforeAgedUci(UciWaitShortScl):
                 continue
             engine = SCL_TARGETS.index(build.target)
             seen[engine] += 1
+            # a UCI build may go first only once four SCL builds have aged it
             wait = order.wait_of(build)
-            ahead = [passed for passed in wait.passed if passed.target not in SCL_TARGETS]
-            if ahead or build.taken > aged[0].taken:
+            ahead = [passed for passed in wait.passed
+                     if passed.target == D.CC_TARGET_BP
+                     or (passed.target == D.CC_TARGET_UCI
+                         and not order.aged(passed, passed.taken)[0])]
+            if ahead:
                 raise AssertionError(f"{build.name} commit at {raised} with the UCI request of "
                                      f"{aged[0].raised} aged and a BP request waiting: taken "
                                      f"at {build.taken}; builds "
