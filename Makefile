@@ -177,8 +177,10 @@ bp-list-study:
 
 # DCI candidates of noise alone through BP and list-8 SCL with four RNTIs on
 # the bit-exact model at E = 108, 216 and 864: reports seen and the upper
-# estimate of each engine. The run fails on any reported DCI and on an
-# estimate above its target (L R 2^-24 for SCL, 2^-22 for BP).
+# estimate of each engine. The same candidates go through the BP list mode
+# (BP_LIST = 3) and SCL with L = 4 and 8. The run fails on any reported DCI
+# and on an estimate above its target (L R 2^-24 for SCL, 2^-22 for BP,
+# L R 2^-27 for BP in the list mode).
 FAR_OUT := $(CURDIR)/build/far
 
 # $(call far_run,ARGUMENTS,REPORT)

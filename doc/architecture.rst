@@ -511,3 +511,253 @@ The SCL latency target is at most 1,200 cycles from the last LLR stored to the d
 N = 512, K = 164, L = 8, with BP off. The plan's split of that budget is: channel copy 32, f
 and g steps 206, 124 splits at 4 cycles 496, leaf work 260, final selection and check 20,
 1,014 cycles in all. The occasion target is 48 candidates within 61,440 cycles.
+
+11. BP list mode
+================
+
+In the list mode a BP pass that misses is followed by further BP attempts on the same
+store slot, each on the channel LLRs with a pseudo-random perturbation added, until one
+attempt resolves the job or the attempts run out. Only then does the job go to SCL. The
+mode raises the share of codewords that BP alone decodes, so fewer transmitted words need
+an SCL decode and their decisions come earlier. It does not shorten a blind-search
+occasion. BP is the occasion's bottleneck, noise-only candidates reach SCL whatever BP
+does, and every attempt that a noise candidate takes adds a BP pass. Firmware therefore
+enables the mode per job, typically for PBCH, linked candidates and other jobs that are
+likely to carry a codeword, and the gate of section 11.4 keeps noise candidates from taking
+attempts.
+
+11.1 Settings
+-------------
+
+The descriptor field ``BP_LIST`` gives the number of extra attempts, 0 to 3, and 0 is the
+single pass of section 7. The field is used only when ``BP_EN`` is 1, for DCI and PBCH jobs.
+A job with ``BP_EN`` 1, ``BP_LIST`` above 0 and ``LIST`` below 2 (L = 1 or 2) is rejected
+with ``ERR_BP``, because BP's share of the false-report budget scales with L (section 11.7).
+``BP_LIST`` is one of the BP settings of the occasion group key. Three registers of the
+interface specification (section 3.6) serve the mode: ``BP_AMP`` holds the perturbation
+amplitude in 1/16 steps, ``BP_SEED`` the generator seed, and ``BP_GATE`` the gate fields
+``FLIPS``, ``CONV`` and ``OSC``. The engine samples them when it accepts a job.
+
+11.2 Attempt loop
+-----------------
+
+Attempt 0 is the single pass of section 7, with the all-zero input rule of section 7.2.
+When attempt a misses with class converged, oscillation or unconverged, a is below
+``BP_LIST`` and the gate allows it, attempt a + 1 starts. It reloads the slot through the BP
+loader (N/16 rows, SECDED checked, in the store's round robin like any load), adds the
+perturbation of section 11.3 to the 6-bit channel LLRs, applies the input shift of section
+7.2 and clears every message. It then runs as a pass of section 7 with the job's
+``BP_ITER``, ``BP_SCALE``, ``TERM`` and qualifying rule. The counts of section 7.5 start
+again, so the first iteration of an attempt has no previous word and is never counted as
+unchanged, and its flip count is K. The all-zero input rule does not apply after attempt 0.
+
+The attempt that resolves the job reports as a single pass does, with its own iteration
+count. When every attempt that ran has missed, the job goes to SCL, which loads the
+unperturbed LLRs. ``BP_ITERS`` and ``BP_CLASS`` of the record describe the last attempt,
+and ``BP_EXTRA`` gives the number of attempts run after attempt 0 (an attempt has run once
+its reload has started). The iteration trace of the BP engine gives one beat per iteration
+of every attempt, in order, with the attempt number beside the iteration number, which
+counts from 1 in each attempt.
+
+The BP watchdog restarts at each attempt's reload. An expiry ends BP at once with class
+watchdog, and no further attempt starts. An abort at any attempt ends the job as it does a
+single pass.
+
+11.3 Perturbation
+-----------------
+
+Attempt a (1 to 3) adds d(S, a, i) to the channel LLR of codeword position i (0 to N - 1,
+store row r lane l being i = 16r + l) and saturates the sum to +/-31, except at the fixed
+positions of section 11.5, which keep their values. S is ``BP_SEED`` and A is ``BP_AMP``.
+With rotl16(v, k) the 16-bit rotation of v left by k and all sums modulo 2^16, d is formed
+as follows::
+
+    v0 = {5'b0, a[1:0], i[8:0]} ^ S
+    v1 = (v0 + rotl16(v0, 5)) ^ 16'h9E37
+    v2 = (v1 + rotl16(v1, 9)) ^ 16'h79B9
+    v3 = (v2 + rotl16(v2, 3)) ^ 16'h7F4A
+    u1 = v3[3:0] ^ v3[11:8]
+    u2 = v3[7:4] ^ v3[15:12]
+    t  = u1 + u2 - 15
+    d  = sign(t) ((|t| A + 8) >> 4)
+
+The value depends only on the seed, the attempt and the position, so a retried job repeats
+the same attempts and the model predicts every attempt exactly. A counter-based hash needs
+no state, so the loader forms the 16 values of a row in the cycle that the row arrives. Over
+the 2^16 inputs u1 and u2 are close to uniform on 0 to 15, so t is close to triangular on
+-15 to +15 with mean 0 and standard deviation about 6.5, and \|d\| is at most 29 (A = 31).
+At the reset amplitude of 3/16, d lies in -3 to +3 and is 0 at about 27 % of the positions,
+against a mean received LLR magnitude of about 17, 8 and 4 at E = 108, 216 and 864 at the
+operating points of section 11.4.
+
+11.4 Gate
+---------
+
+An extra attempt after a miss of attempt a starts only when:
+
+* attempt a ended converged and ``CONV`` is 1, or
+* attempt a ended in oscillation and ``OSC`` is 1, or
+* attempt a ended unconverged and the smallest flip count of attempt a (the count that the
+  no-progress rule tracks, K at the first iteration) is at most ``FLIPS``.
+
+The gate was chosen on the bit-exact model from the endings of the first attempt, for DCI
+with K = 64, four RNTIs and the BP target's settings (``TERM`` CRC, ``BP_ITER`` 20,
+``BP_SCALE`` 14, BP registers at reset), at the Es/N0 where the model's list-8
+SCL reaches BLER 1e-2: +3.23 dB at E = 108, -0.62 dB at E = 216 and -6.82 dB at E = 864,
+QPSK over AWGN. The endings are given in the following table as a share of 5,000 sent DCIs
+or 5,000 noise-only candidates at each point, and, for sent DCIs, the share of each ending
+that an attempt 1, 2 or 3 run without the gate resolves at ``BP_AMP`` 3 (``make
+bp-list-study``).
+
+===========================  ================  ================  =======  =======  =======
+First attempt ended          DCI E = 216       DCI E = 864       Noise    Noise    Noise
+                             (resolved later)  (resolved later)  E = 108  E = 216  E = 864
+===========================  ================  ================  =======  =======  =======
+Converged                    3.02 % (32 %)     2.26 % (35 %)     1.56 %   0.06 %   0
+Oscillation                  0.42 % (52 %)     0.30 % (67 %)     0.02 %   0        0
+Unconverged, flips 0 to 4    3.66 % (37 %)     2.50 % (35 %)     7.12 %   0.42 %   0
+Unconverged, flips 5 to 8    1.92 % (33 %)     1.26 % (44 %)     15.66 %  1.44 %   0.02 %
+Unconverged, flips 9 to 16   3.38 % (39 %)     2.88 % (41 %)     56.82 %  17.96 %  4.74 %
+Unconverged, flips 17 to 24  2.80 % (51 %)     11.50 % (47 %)    18.38 %  65.66 %  68.32 %
+Unconverged, flips 25 up     0.86 % (63 %)     3.26 % (46 %)     0.44 %   14.46 %  26.92 %
+===========================  ================  ================  =======  =======  =======
+
+Every ending that a transmitted DCI reaches is also reached by noise, and a perturbed
+attempt rescues a third to a half of the misses of any ending. The flip count separates the
+two only at its low end. At E = 864 most misses of transmitted DCIs end unconverged with 17
+to 24 flips, where 68 % of the noise candidates also end, so no gate of this form both
+rescues them and keeps noise candidates below 0.25 extra attempts. The study evaluated
+every setting with ``BP_AMP`` 1 to 6 and ``FLIPS`` 0 to 64 on the same candidates. The
+figures of the chosen amplitude are given in the following table (``make bp-list-study``,
+``BP_SEED`` 0xACE1). The E = 216 and E = 864 columns give the reduction of the DCIs handed
+to SCL against the single pass, with the mean iterations of a resolved DCI counting every
+attempt, and the extra columns give the mean extra attempts of a noise candidate.
+
+=======================  =============  =============  =======  =======  =======
+Gate at BP_AMP 3         E = 216        E = 864        Extra    Extra    Extra
+                         (iterations)   (iterations)   E = 108  E = 216  E = 864
+=======================  =============  =============  =======  =======  =======
+FLIPS 0, CONV 1, OSC 1   7.8 % (5.73)   3.7 % (7.45)   0.030    0.001    0
+FLIPS 4, CONV 1, OSC 1   13.7 % (5.98)  6.4 % (7.66)   0.123    0.005    0
+FLIPS 6, CONV 1, OSC 1   16.3 % (6.09)  7.2 % (7.72)   0.227    0.013    0
+FLIPS 20, CONV 1, OSC 1  31.4 % (6.63)  20.2 % (8.38)  2.766    0.983    0.346
+FLIPS 64, CONV 1, OSC 1  40.3 % (6.95)  44.2 % (9.62)  3.000    3.000    3.000
+=======================  =============  =============  =======  =======  =======
+
+The reset gate is ``FLIPS`` 4 with ``CONV`` and ``OSC`` set, at ``BP_AMP`` 3. It holds the
+noise figure at about half of its 0.25 limit at E = 108, where noise candidates end with the
+fewest flips, so that the limit still holds when the operating point moves. ``FLIPS`` 6
+gains about 2.6 and 0.8 points of reduction for a noise figure near the limit. Amplitude 2
+gives nearly the same reductions (13.2 % and 6.3 % at ``FLIPS`` 4) and amplitude 4 about
+2 points less at E = 864, and a second seed (0x1D0F) gives 13.4 % and 5.3 % with 0.126
+extra attempts at E = 108. The
+target of at least 30 % fewer DCIs handed to SCL at E = 216 and 864 is not reached by any
+setting that meets the noise limit, and the list mode at the reset registers misses it
+(section 11.8).
+
+11.5 Fixed positions
+--------------------
+
+Punctured and shortened positions keep their values (0 and +31) in every attempt, so a
+perturbation never invents information or overturns a known bit. The engine derives the
+positions from N, E and K, never from the LLR values. With B = N/32, position i lies in
+sub-block b = i / B at offset r = i mod B. With p the index of b in the sub-block interleaver
+pattern of the standard's rate-matching clause (P(p) = b) and j = pB + r, position i is
+fixed when:
+
+* E < N and 16K <= 7E (puncturing) and j < N - E, or
+* E < N and 16K > 7E (shortening) and j >= E.
+
+No position is fixed when E >= N. K is the descriptor's K, payload and CRC bits included.
+
+11.6 Store errors
+-----------------
+
+A correctable row on a reload is corrected and counted, as on any load. An uncorrectable
+row on the reload of attempt a ends the BP pass with a store error that names the attempt,
+and the scheduler retries the job from memory once, as for any BP store error. The retry
+starts BP at attempt a, because the earlier attempts would only repeat their misses, which
+the slot and the seed fix. The retried job's ``BP_ITERS``, ``BP_CLASS`` and ``BP_EXTRA`` are
+therefore those of an undisturbed job, with ``RETRIED`` set. A second uncorrectable error
+ends the job with ``ERR_ECC``, and its record has ``BP_ITERS`` 0, ``BP_CLASS`` not run and
+``BP_EXTRA`` 0. A retry after BP has finished (an SCL store error or an SCL watchdog expiry)
+goes to SCL and keeps the BP fields, ``BP_EXTRA`` included. A follower copies ``BP_EXTRA``
+with the rest of its leader's outcome.
+
+11.7 False reports
+------------------
+
+Every attempt tests CRCs, so BP's share of false reports grows with the attempts. BP is
+allowed at most L R 2^-27 a candidate with R RNTIs, an eighth of SCL's L R 2^-24. The single
+pass tests the CRC of about 0.105 distinct words a noise-only candidate (``make far``), R
+0.105 2^-24. With a mean of m extra attempts, BP stays within its share when (1 + m) 0.105
+is at most L/8. At L = 4 that allows m up to about 3.7, which ``BP_LIST`` = 3 cannot exceed.
+At L = 1 and 2 it would fail for m above 0.19 and 1.4, hence the field check of section
+11.1. ``make far`` runs the list mode with ``BP_LIST`` 3 at the reset registers on the
+noise-only candidates of its single-pass points, followed by SCL with L = 4 and L = 8, and
+fails on any report or on a BP estimate above L R 2^-27.
+
+The figures of ``make far`` for the list mode with ``TERM`` CRC, the mode with the larger
+estimate, are given in the following table, for 20,000 candidates a point at the single
+pass's points (the SCL BLER 1e-3 point of each E for AWGN, and LLR bytes drawn uniformly,
+most of them saturated). Words tested is the mean number of distinct words whose CRC BP
+tested over every attempt, and the BP estimate is that times R 2^-24 with R = 4, against
+L R 2^-27 of 1.2e-7 at L = 4 and 2.4e-7 at L = 8.
+
+=============  ===  ========  ==============  ============  ===========
+Noise source   E    Es/N0     Extra attempts  Words tested  BP estimate
+=============  ===  ========  ==============  ============  ===========
+AWGN           108  +4.20 dB  0.153           0.0413        9.9e-9
+AWGN           216  +0.46 dB  0.007           0.0022        5.1e-10
+AWGN           864  -5.57 dB  0.000           0             0
+Uniform bytes  108            0.613           0.1875        4.5e-8
+Uniform bytes  216            0.017           0.0034        8.2e-10
+Uniform bytes  864            0.001           0             0
+=============  ===  ========  ==============  ============  ===========
+
+No candidate was reported, by BP or by SCL with L = 4 or L = 8, in either termination mode
+(0 of 120,000 in each). Saturated noise at E = 108 takes 0.61 extra attempts, more than the
+0.25 that the occasion budget allows for noise candidates at the operating point, because
+its first attempts end with few flips more often. There the list mode tests 0.19 words a
+candidate against (1 + m) 0.105 = 0.17 of the arithmetic above, because an attempt after a
+low-flip ending tests about 0.13 words, more than the average first attempt. At that rate a
+job that took all three extra attempts would test about 0.5 words, near the L = 4 limit of
+L/8, so the margin of the field check rests on the gate keeping m well below 3.
+
+11.8 Measured figures
+---------------------
+
+``make bp-list`` measures the mode at the reset registers, with ``BP_LIST`` 3 and the BP
+target's descriptor settings, at the Es/N0 where the model's list-8 SCL reaches BLER 1e-2
+(found by the same run's SCL sweep, 20,000 codewords a point), on 20,000 sent DCIs and
+20,000 noise-only candidates at each point. The figures are given in the following table.
+
+===========================  ============  ============  ============
+Figure                       DCI E = 216   DCI E = 864   PBCH E = 864
+===========================  ============  ============  ============
+Es/N0 of SCL BLER 1e-2       -0.60 dB      -6.83 dB      -7.65 dB
+Handed to SCL, single pass   15.49 %       24.01 %       32.69 %
+Handed to SCL, list mode     13.49 %       22.76 %       31.24 %
+Fewer handed to SCL          12.9 %        5.2 %         4.4 %
+Iterations a resolved word   5.93          7.63          7.92
+Same, single pass            5.48          7.30          7.46
+False reports by BP          0             0             0
+===========================  ============  ============  ============
+
+The targets are at least 30 % fewer DCIs handed to SCL than the single pass and at most 8
+iterations a resolved DCI counting every attempt, at E = 216 and 864, and PBCH has no
+target. The iteration target is met and the reduction is missed at both E, as the study of
+section 11.4 predicts for any gate that meets the noise limit. Noise-only candidates at the
+same points take the mean extra attempts given in the following table, against a limit of
+0.25 at each E.
+
+=========  ========  ===============  ==========================
+E          Es/N0     Extra attempts   Iterations (single pass)
+=========  ========  ===============  ==========================
+108        +3.23 dB  0.131            10.92 (9.63)
+216        -0.60 dB  0.005            9.59 (9.54)
+864        -6.83 dB  0.000            9.25 (9.25)
+=========  ========  ===============  ==========================
+
+The operating points follow the model's SCL, so they move with any change to SCL's
+decisions, and the run finds them again each time.
