@@ -649,8 +649,8 @@ noise figure at about half of its 0.25 limit at E = 108, where noise candidates 
 fewest flips, so that the limit still holds when the operating point moves. ``FLIPS`` 6
 gains about 2.6 and 0.8 points of reduction for a noise figure near the limit. Amplitude 2
 gives nearly the same reductions (13.2 % and 6.3 % at ``FLIPS`` 4) and amplitude 4 about
-2 points less at E = 864, and a second seed (0x1D0F) gives 13.4 % and 5.3 % with 0.126
-extra attempts at E = 108. The
+2 points less at E = 864. The same study with ``BP_SEED`` 0x1D0F (option ``--bp-seed`` of
+the study's module) gives 13.4 % and 5.3 % with 0.126 extra attempts at E = 108. The
 target of at least 30 % fewer DCIs handed to SCL at E = 216 and 864 is not reached by any
 setting that meets the noise limit, and the list mode at the reset registers misses it
 (section 11.8).
