@@ -58,6 +58,7 @@ module tmg_cmd (
     job_valid,
     job_ready,
     job_data,
+    uci_ready,
     res_valid,
     res_ready,
     res_data,
@@ -174,6 +175,7 @@ module tmg_cmd (
   output wire job_valid;
   input wire job_ready;
   output wire [JOB_W-1:0] job_data;
+  input wire uci_ready;
   input wire res_valid;
   output wire res_ready;
   input wire [RESULT_W-1:0] res_data;
@@ -387,6 +389,7 @@ module tmg_cmd (
   wire [R_STATUS_W-1:0] checked_status;
   wire                  checked_job;
   wire [     JOB_W-1:0] checked_job_data;
+  reg                   np_job_valid_reg;
 
   tmg_cmd_check #(
       .HAS_UCI    (HAS_UCI),
@@ -408,6 +411,7 @@ module tmg_cmd (
       .np_entry    (fetched_entry[ROB_W+:ROB_W]),
       .np_index    (fetched_index[RING_IDX_W+:RING_IDX_W]),
       .np_visible  (fetched_visible[VISIBLE_W+:VISIBLE_W]),
+      .np_full     (np_job_valid_reg),
       .out_valid   (checked_valid),
       .out_ready   (checked_ready),
       .out_ring    (checked_ring),
@@ -427,6 +431,9 @@ module tmg_cmd (
   // dropped in favour of ABORTED. High-priority descriptors always enter
   // their reorder buffer and are sent later by the admission, in ring order,
   // so scan reads behind them on the read client always drain.
+  // A normal-ring job waits in its own slot. A UCI job leaves it only while
+  // the encoder is idle, so it never holds the job bus against the admission.
+  reg  [     JOB_W-1:0] np_job_data_reg;
   reg                   job_valid_reg;
   reg  [     JOB_W-1:0] job_data_reg;
   wire                  dispatch_local;
@@ -434,23 +441,51 @@ module tmg_cmd (
   wire [R_STATUS_W-1:0] dispatch_status;
   wire                  job_free;
   wire                  np_load;
+  wire                  np_job_uci;
+  wire                  bus_job_uci;
+  wire                  np_offer;
+  wire                  np_send;
   wire                  admit_send_valid;
   wire                  admit_send_ready;
   wire [     JOB_W-1:0] admit_send_data;
 
   assign dispatch_local = !checked_job || ring_aborting[checked_ring];
   assign job_free = !job_valid_reg || job_ready;
-  assign checked_ready = (checked_ring == RING_HP) || dispatch_local || job_free;
+  assign checked_ready = (checked_ring == RING_HP) || dispatch_local || !np_job_valid_reg;
   assign dispatch = checked_valid && checked_ready;
   assign dispatch_status = (checked_job && ring_aborting[checked_ring]) ? ST_ABORTED :
       checked_status;
   assign np_load = dispatch && (checked_ring == RING_NP) && !dispatch_local;
-  assign admit_send_ready = job_free && !np_load;
+  assign np_job_uci = (np_job_data_reg[J_TYPE_LSB+:4] == JOB_UCI);
+  assign bus_job_uci = job_valid_reg && (job_data_reg[J_TYPE_LSB+:4] == JOB_UCI);
+  // The encoder is still ready in the cycle it takes a UCI job, so a second
+  // one waits until that job has left the bus.
+  assign np_offer = np_job_valid_reg && (!np_job_uci || (uci_ready && !bus_job_uci));
+  assign np_send = np_offer && job_free;
+  assign admit_send_ready = job_free && !np_offer;
 
+  // Normal-ring slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_job_valid_reg <= 1'b0;
+    end else if (np_load) begin
+      np_job_valid_reg <= 1'b1;
+    end else if (np_send) begin
+      np_job_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (np_load) begin
+      np_job_data_reg <= checked_job_data;
+    end
+  end
+
+  // Job bus
   always @(posedge clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
-    end else if (np_load || (admit_send_valid && admit_send_ready)) begin
+    end else if (np_send || (admit_send_valid && admit_send_ready)) begin
       job_valid_reg <= 1'b1;
     end else if (job_ready) begin
       job_valid_reg <= 1'b0;
@@ -458,8 +493,8 @@ module tmg_cmd (
   end
 
   always @(posedge clk) begin
-    if (np_load) begin
-      job_data_reg <= checked_job_data;
+    if (np_send) begin
+      job_data_reg <= np_job_data_reg;
     end else if (admit_send_valid && admit_send_ready) begin
       job_data_reg <= admit_send_data;
     end

@@ -20,6 +20,7 @@ module tmg_cmd_check (
     np_entry,
     np_index,
     np_visible,
+    np_full,
     out_valid,
     out_ready,
     out_ring,
@@ -67,6 +68,7 @@ module tmg_cmd_check (
   input wire [ROB_W-1:0] np_entry;
   input wire [RING_IDX_W-1:0] np_index;
   input wire [VISIBLE_W-1:0] np_visible;
+  input wire np_full;
 
   // Checked descriptor
   output wire out_valid;
@@ -86,12 +88,16 @@ module tmg_cmd_check (
   reg  status_valid_reg;
   reg  last_np_reg;
   wire advance;
+  wire np_open;
   wire grant_np;
   wire take;
 
+  // Take a normal-ring descriptor only when none is in the two stages and the
+  // normal-ring job slot is empty. It then never waits at the output, so a
+  // job held for a busy UCI encoder does not stall the high-priority ring.
   assign advance  = !status_valid_reg || out_ready;
-  assign grant_np = np_valid && (!hp_valid || !last_np_reg);
-  assign take     = advance && (hp_valid || np_valid);
+  assign grant_np = np_valid && np_open && (!hp_valid || !last_np_reg);
+  assign take     = advance && (hp_valid || grant_np);
   assign hp_ready = advance && !grant_np;
   assign np_ready = advance && grant_np;
 
@@ -101,7 +107,7 @@ module tmg_cmd_check (
       status_valid_reg <= 1'b0;
       last_np_reg      <= 1'b0;
     end else if (advance) begin
-      check_valid_reg  <= hp_valid || np_valid;
+      check_valid_reg  <= hp_valid || grant_np;
       status_valid_reg <= check_valid_reg;
       if (take) begin
         last_np_reg <= grant_np;
@@ -350,6 +356,9 @@ module tmg_cmd_check (
       status_job_reg   <= job_reg;
     end
   end
+
+  assign np_open = !np_full && !(check_valid_reg && ring_reg == RING_NP) &&
+      !(status_valid_reg && status_ring_reg == RING_NP);
 
   // ===========================================================================
   // Outputs

@@ -543,6 +543,7 @@ module tmg_top #(
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_data         (job_data),
+      .uci_ready        (uci_job_ready),
       .res_valid        (res_valid),
       .res_ready        (res_ready),
       .res_data         (res_data),

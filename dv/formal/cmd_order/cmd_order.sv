@@ -25,6 +25,7 @@ module cmd_order #(
     input logic                                    rec_wr_rsp_valid,
     input logic [  1:0]                            rec_wr_rsp_err,
     input logic                                    job_ready,
+    input logic                                    uci_ready,
     input logic                                    res_valid,
     input logic [210:0]                            res_data
 );
@@ -110,6 +111,7 @@ module cmd_order #(
       .job_valid               (job_valid),
       .job_ready               (job_ready),
       .job_data                (job_data),
+      .uci_ready               (uci_ready),
       .res_valid               (res_valid),
       .res_ready               (res_ready),
       .res_data                (res_data),
