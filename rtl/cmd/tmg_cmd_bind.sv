@@ -35,6 +35,7 @@ bind tmg_cmd tmg_cmd_chk #(
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job_data(job_data),
+    .uci_ready(uci_ready),
     .res_valid(res_valid),
     .res_ready(res_ready),
     .res_data(res_data),
@@ -50,6 +51,8 @@ bind tmg_cmd tmg_cmd_chk #(
       hp_fetch_rsp_valid && hp_fetch_rsp_ready && desc_rd_rsp_last[0]
     }),
     .abort_pulse({np_abort_pulse, hp_abort_pulse}),
+    .check_valid(checked_valid),
+    .check_ready(checked_ready),
     .dispatch(dispatch),
     .dispatch_ring(checked_ring),
     .dispatch_entry(checked_entry),

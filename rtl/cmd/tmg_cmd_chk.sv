@@ -37,6 +37,7 @@ module tmg_cmd_chk #(
     input logic                  job_valid,
     input logic                  job_ready,
     input logic [     JOB_W-1:0] job_data,
+    input logic                  uci_ready,
     input logic                  res_valid,
     input logic                  res_ready,
     input logic [  RESULT_W-1:0] res_data,
@@ -47,6 +48,8 @@ module tmg_cmd_chk #(
     input logic [           1:0] fetch_req_take,
     input logic [           1:0] fetch_last_take,
     input logic [           1:0] abort_pulse,
+    input logic                  check_valid,
+    input logic                  check_ready,
     input logic                  dispatch,
     input logic                  dispatch_ring,
     input logic [           3:0] dispatch_entry,
@@ -92,7 +95,7 @@ module tmg_cmd_chk #(
   // ===========================================================================
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     a_desc_req_hold :
-    assert property (@(posedge clk) disable iff (!chk_armed) 
+    assert property (@(posedge clk) disable iff (!chk_armed)
         rst_n && desc_rd_req_valid[ring] && !desc_rd_req_ready[ring] |=> desc_rd_req_valid[ring] &&
         $stable(
         desc_rd_req_addr[ring*ADDR_W+:ADDR_W]
@@ -102,13 +105,13 @@ module tmg_cmd_chk #(
 
     // Scan reads of the high-priority ring take words 0 to 7 only
     a_desc_req_size :
-    assert property (@(posedge clk) disable iff (!chk_armed) 
+    assert property (@(posedge clk) disable iff (!chk_armed)
         rst_n && desc_rd_req_valid[ring] |-> (desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(64) ||
         (ring == 0 && desc_rd_req_bytes[ring*BYTES_W+:BYTES_W] == BYTES_W'(32))) &&
         desc_rd_req_addr[ring*ADDR_W+:6] == 6'd0);
 
     a_desc_rsp_hold :
-    assert property (@(posedge clk) disable iff (!chk_armed) 
+    assert property (@(posedge clk) disable iff (!chk_armed)
         rst_n && desc_rd_rsp_valid[ring] && !desc_rd_rsp_ready[ring] |=> desc_rd_rsp_valid[ring] &&
         $stable(
         desc_rd_rsp_data[ring*128+:128]
@@ -120,7 +123,7 @@ module tmg_cmd_chk #(
   end
 
   a_rec_req_hold :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_req_valid && !rec_wr_req_ready |=> rec_wr_req_valid && $stable(
       rec_wr_req_addr
   ) && $stable(
@@ -128,7 +131,7 @@ module tmg_cmd_chk #(
   ));
 
   a_rec_dat_hold :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_dat_valid && !rec_wr_dat_ready |=> rec_wr_dat_valid && $stable(
       rec_wr_dat_data
   ) && $stable(
@@ -138,13 +141,13 @@ module tmg_cmd_chk #(
   ));
 
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_valid && !job_ready |=> job_valid && $stable(
       job_data
   ));
 
   a_res_hold :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && res_valid && !res_ready |=> res_valid && $stable(
       res_data
   ));
@@ -182,12 +185,12 @@ module tmg_cmd_chk #(
   end
 
   a_job_entry_free :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_take |-> !given_reg[job_ring][job_entry] || (res_take && res_ring == job_ring &&
       res_entry == job_entry));
 
   a_job_entry_range :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_valid |-> job_entry < (job_ring ? NP_DEPTH : HP_DEPTH));
 
   a_result_for_job :
@@ -205,6 +208,18 @@ module tmg_cmd_chk #(
   assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_valid && job_data[J_TYPE_LSB+:4] != TYPE_UCI && job_data[J_BP_EN_LSB] &&
       job_data[J_BP_LIST_LSB+:2] != 2'd0 |-> job_data[J_LIST_LSB+:2] >= 2'd2);
+
+  // UCI jobs wait in the normal-ring slot, never on the job bus. The encoder
+  // leaves idle only by taking a job, so its ready holds once one is offered.
+  a_job_uci_ready :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && job_valid && job_data[J_TYPE_LSB+:4] == TYPE_UCI |-> uci_ready);
+
+  // A normal-ring descriptor never waits at the end of the checks, so the
+  // high-priority descriptors behind it keep reaching the admission
+  a_check_np_no_wait :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && check_valid && dispatch_ring |-> check_ready);
 
   // ===========================================================================
   // Record writes
@@ -285,42 +300,42 @@ module tmg_cmd_chk #(
   end
 
   a_request_beats :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_req_valid |-> rec_wr_req_beats == 5'd1 || rec_wr_req_beats == 5'd2);
 
   a_request_aligned :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_req_valid |-> rec_wr_req_addr[4:0] == 5'd0);
 
   a_body_when_idle :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_req_valid && rec_wr_req_beats == 5'd2 |->
       !body_open_reg && !phase_due_reg && !phase_open_reg);
 
   a_phase_after_body_response :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_req_valid && rec_wr_req_beats == 5'd1 |-> phase_due_reg && !body_open_reg);
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_dat_valid |-> beats_left_reg != 2'd0 && !req_take);
 
   a_data_last :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_dat_valid |-> rec_wr_dat_last == (beats_left_reg == 2'd1));
 
   a_body_strobes :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_dat_valid && body_open_reg |-> rec_wr_dat_strb == 16'hFFFF);
 
   a_phase_word :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_dat_valid && phase_open_reg |-> rec_wr_dat_strb == 16'h000F &&
       rec_wr_dat_data[127:32] == '0 && rec_wr_dat_data[31:1] == body_reg[31:1] &&
       rec_wr_dat_data[0] != body_reg[0]);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && rec_wr_rsp_valid |-> (body_open_reg || phase_open_reg) && beats_left_reg == 2'd0);
 
   // ===========================================================================
@@ -329,11 +344,11 @@ module tmg_cmd_chk #(
   // Each ring's records carry consecutive sequence numbers, and no record is
   // written for a descriptor that was not accepted.
   a_ring_order :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> record_seq == records_reg[record_ring]);
 
   a_record_accepted :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> records_reg[record_ring] != accepted_reg[record_ring]);
 
   // Each record carries the tag of the descriptor that it reports, or 0 when
@@ -381,17 +396,17 @@ module tmg_cmd_chk #(
   end
 
   a_record_tag :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> record_tag == expected_tag)
   else $error("record tag %h, descriptor tag %h", $sampled(record_tag), $sampled(expected_tag));
 
   a_tags_kept :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       !rst_n || (accepted_reg[0] - records_reg[0] < 16'(TAGS) &&
                  accepted_reg[1] - records_reg[1] < 16'(TAGS)));
 
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       !rst_n || reads_open_reg[0] <= 5'(HP_DEPTH) && reads_open_reg[1] <= 5'(NP_DEPTH));
 
   // ===========================================================================
@@ -650,12 +665,12 @@ module tmg_cmd_chk #(
   end
 
   a_record_fields :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> body_reg[255:1] == expected_record[record_ring][255:1])
   else $error("record %h, expected %h", $sampled(body_reg), $sampled(expected_record[record_ring]));
 
   a_record_complete :
-  assert property (@(posedge clk) disable iff (!chk_armed) 
+  assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> head_complete[record_ring]);
 
   // ===========================================================================
