@@ -447,6 +447,7 @@ class Scheduler:
         self.released = 0
         self.manual = False
         self.ready_waits_for_valid = False
+        self.accepts = None
         self.cycle = 0
         self.job_ready = 0
         self.res_valid = 0
@@ -527,4 +528,8 @@ class Scheduler:
             if self.ready_waits_for_valid:
                 # A sink may hold ready low until it sees valid
                 self.job_ready = int(self.job_ready and job_offered and not took_job)
+            if self.accepts is not None and read(dut.job_valid):
+                # Another sink shares the bus and decides for some jobs
+                offered = unpack(read(dut.job_data), JOB_FIELDS)
+                self.job_ready = int(self.accepts(offered, self.job_ready))
             dut.job_ready.value = self.job_ready

@@ -256,7 +256,7 @@ def hp_plan(firmware, descriptor_errors=(), scan_errors=(), no_start=()):
 
 
 def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched=None,
-                  scan_errors=(), no_start=(), fallback=(), decode_errors=()):
+                  scan_errors=(), no_start=(), fallback=(), decode_errors=(), has_uci=False):
     """Compares every record with the descriptor of its ring and sequence
     number, and with the occasion plan of section 5.3. decode_errors holds
     the status of jobs that the scheduler ends without an outcome. Returns
@@ -292,7 +292,7 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
                 assert record[name] == 0
             continue
         assert record["tag"] == desc.tag, f"{context}: tag {record['tag']:#x}, {desc.tag:#x}"
-        status = expected_check(desc, ring, visible)
+        status = expected_check(desc, ring, visible, has_uci)
         if status is not None:
             assert record["status"] == status, (
                 f"{context}: status {record['status']:#x}, expected {status:#x}")
@@ -389,6 +389,7 @@ async def start_env(dut, budget, seed, sizes=(16, 8, 32), scheduler_delay=(1, 40
     dut.rst_n.value = 0
     for name in ("cache_inject_arm", "inject_double", "inject_bit0", "inject_bit1"):
         getattr(dut, name).value = 0
+    dut.uci_ready.value = 1
     await start_clock(dut)
     rng = random.Random(seed)
     watchdog = Watchdog(dut, budget)

@@ -40,6 +40,7 @@ module tmg_front_tb (
     job_valid,
     job_ready,
     job_data,
+    uci_ready,
     res_valid,
     res_ready,
     res_data,
@@ -97,6 +98,7 @@ module tmg_front_tb (
   output wire job_valid;
   input wire job_ready;
   output wire [JOB_W-1:0] job_data;
+  input wire uci_ready;
   input wire res_valid;
   output wire res_ready;
   input wire [RESULT_W-1:0] res_data;
@@ -262,6 +264,7 @@ module tmg_front_tb (
       .job_valid               (job_valid),
       .job_ready               (job_ready),
       .job_data                (job_data),
+      .uci_ready               (uci_ready),
       .res_valid               (res_valid),
       .res_ready               (res_ready),
       .res_data                (res_data),
