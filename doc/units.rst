@@ -83,10 +83,11 @@ clients and the record write client connect to the DMA.
    output                   rec_wr_dat_last
    input                    rec_wr_rsp_valid
    input  [1:0]             rec_wr_rsp_err
-   // accepted decode jobs to the scheduler
+   // accepted jobs to the scheduler and the UCI encoder
    output                   job_valid
    input                    job_ready
    output [JOB_W-1:0]       job_data
+   input                    uci_ready                 // job_ready of tmg_uci_enc
    // results from the scheduler
    input                    res_valid
    output                   res_ready
@@ -103,6 +104,15 @@ clients and the record write client connect to the DMA.
    input                    inject_double
    input  [7:0]             inject_bit0, inject_bit1
    output                   cache_inject_taken_pulse
+
+The top splits the job stream by ``J_TYPE``, so a UCI job is taken by the encoder and every
+other job by the scheduler. A normal-ring job waits in a one-entry slot before the job
+register, and the checks take no normal-ring descriptor while the slot or either check stage
+holds one, so a normal-ring job never stalls the high-priority descriptors behind it. A UCI job
+leaves the slot only while ``uci_ready`` is high and no other UCI job is on the job stream.
+Meanwhile the admission sends high-priority jobs, and a UCI job is never offered to a busy
+encoder. The encoder's ready does not depend on ``job_valid``, so no combinational loop is
+formed.
 
 The occasion scan, the group table and the outcome cache are parts of the command processor
 (``tmg_cmd_scan``, ``tmg_cmd_admit``, ``tmg_cmd_cache``). Descriptor client 0 also carries the
