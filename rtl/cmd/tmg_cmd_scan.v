@@ -362,6 +362,7 @@ module tmg_cmd_scan (
       .np_entry    ({ROB_W{1'b0}}),
       .np_index    ({RING_IDX_W{1'b0}}),
       .np_visible  ({VISIBLE_W{1'b0}}),
+      .np_full     (1'b0),
       .out_valid   (checked_valid),
       .out_ready   (checked_ready),
       .out_ring    (unused_ring),

@@ -770,8 +770,9 @@ module rob_order #(
   endfunction
 
   // Places where a job without a result can be: at the scheduler, in the job
-  // register, or offered by the admission
+  // register or the normal-ring slot, or offered by the admission
   logic [         1:0][DEPTH_MAX-1:0] in_job_reg;
+  logic [         3:0]                slot_entry;
   logic [HP_DEPTH-1:0]                in_offer;
   logic                               offering;
   logic [         3:0]                offer_entry;
@@ -779,12 +780,14 @@ module rob_order #(
   assign offering    = u_cmd.u_admit.admit_state_reg == ADMIT_SEND ||
       u_cmd.u_admit.admit_state_reg == ADMIT_FALLBACK_SEND;
   assign offer_entry = u_cmd.u_admit.send_data_reg[J_ROB_LSB+:ROB_W];
+  assign slot_entry  = u_cmd.np_job_data_reg[J_ROB_LSB+:ROB_W];
 
   always @* begin
     in_job_reg = '0;
     in_offer   = '0;
     if (u_cmd.job_valid_reg && 5'(job_entry) < 5'(depth_of(job_ring)))
       in_job_reg[job_ring][job_entry] = 1'b1;
+    if (u_cmd.np_job_valid_reg && 5'(slot_entry) < 5'(depth_of(1))) in_job_reg[1][slot_entry] = 1'b1;
     if (offering && 5'(offer_entry) < 5'(HP_DEPTH)) in_offer[offer_entry] = 1'b1;
 
     for (int ring = 0; ring < 2; ring++) begin
@@ -929,6 +932,10 @@ module rob_order #(
   always @(posedge clk) begin
     if (rst_n && !first) begin
       s_job_range : assert (!u_cmd.job_valid_reg || 5'(job_entry) < 5'(depth_of(job_ring)));
+      s_slot :
+      assert (!u_cmd.np_job_valid_reg || (u_cmd.np_job_data_reg[J_RING_LSB] &&
+                                          5'(slot_entry) < 5'(depth_of(1)) &&
+                                          !(u_cmd.job_valid_reg && job_ring && job_entry == slot_entry)));
       s_offer :
       assert (!offering || (m_wait[0][offer_entry] && !given[0][offer_entry] &&
                             !in_job_reg[0][offer_entry] && m_admitted[offer_entry] &&
