@@ -203,7 +203,7 @@ Address    Name              Access  Reset        Description
 0x0AC      ``ECC_INJECT``    RW      0            Error injection (section 3.7)
 0x0B0      ``INTERNAL_ERR``  WC      0            Final CRC recheck mismatches, saturating
 0x0B4      ``WDOG_EXP``      WC      0            Engine watchdog expiries, saturating
-0x0C0      ``BP_AMP``        RW      0x3          BP list-mode perturbation amplitude (section 3.9)
+0x0C0      ``BP_AMP``        RW      0x2          BP list-mode perturbation amplitude (section 3.9)
 0x0C4      ``BP_SEED``       RW      0xACE1       BP list-mode generator seed (section 3.9)
 0x0C8      ``BP_GATE``       RW      0x30004      Gate of an extra BP attempt (section 3.9)
 =========  ================  ======  ===========  ==========================================
@@ -430,7 +430,7 @@ fields of the three list-mode registers are given in the following table.
 ===========  =====  =========  ======  ======================================================
 Register     Bits   Field      Reset   Description
 ===========  =====  =========  ======  ======================================================
-``BP_AMP``   4:0    ``AMP``    3       Perturbation amplitude in 1/16 steps, 0 to 31
+``BP_AMP``   4:0    ``AMP``    2       Perturbation amplitude in 1/16 steps, 0 to 31
 ``BP_SEED``  15:0   ``SEED``   0xACE1  Seed S of the perturbation generator
 ``BP_GATE``  9:0    ``FLIPS``  4       An unconverged attempt whose smallest flip count is at
                                        most ``FLIPS`` lets the next attempt start

@@ -56,7 +56,7 @@
 #define TMG_WDOG_SCL_RESET      0x02000u
 #define TMG_WDOG_UCI_RESET      0x10000u
 #define TMG_SCL_EN_RESET        0x3u
-#define TMG_BP_AMP_RESET        0x3u
+#define TMG_BP_AMP_RESET        0x2u
 #define TMG_BP_SEED_RESET       0xACE1u
 #define TMG_BP_GATE_RESET       0x00030004u
 

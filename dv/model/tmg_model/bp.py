@@ -64,7 +64,7 @@ RESET_OSC = 2
 RESET_NOPROG = 5
 
 # List mode: BP_AMP, BP_SEED and BP_GATE reset values, field limits
-RESET_AMP = 3
+RESET_AMP = 2
 RESET_SEED = 0xACE1
 RESET_GATE_FLIPS = 4
 RESET_GATE_CONV = 1

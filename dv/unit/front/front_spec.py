@@ -48,7 +48,7 @@ REGISTERS = {
     "ECC_INJECT": (0x0AC, "RW", 0, 0x00FFFF37),
     "INTERNAL_ERR": (0x0B0, "WC", 0, 0),
     "WDOG_EXP": (0x0B4, "WC", 0, 0),
-    "BP_AMP": (0x0C0, "RW", 0x3, 0x0000001F),
+    "BP_AMP": (0x0C0, "RW", 0x2, 0x0000001F),
     "BP_SEED": (0x0C4, "RW", 0xACE1, 0x0000FFFF),
     "BP_GATE": (0x0C8, "RW", 0x30004, 0x000303FF),
 }
