@@ -612,8 +612,8 @@ the same attempts and the model predicts every attempt exactly. A counter-based 
 no state, so the loader forms the 16 values of a row in the cycle that the row arrives. Over
 the 2^16 inputs u1 and u2 are close to uniform on 0 to 15, so t is close to triangular on
 -15 to +15 with mean 0 and standard deviation about 6.5, and \|d\| is at most 29 (A = 31).
-At the reset amplitude of 3/16, d lies in -3 to +3 and is 0 at about 27 % of the positions,
-against a mean received LLR magnitude of about 17, 8 and 4 at E = 108, 216 and 864 at the
+At the reset amplitude of 2/16, d lies in -2 to +2 and is 0 at about 37 % of the positions,
+against a mean received LLR magnitude of about 17, 8 and 3 at E = 108, 216 and 864 at the
 operating points of section 11.4.
 
 11.4 Gate
@@ -628,58 +628,69 @@ An extra attempt after a miss of attempt a starts only when:
 
 The gate was chosen on the bit-exact model from the endings of the first attempt, for DCI
 with K = 64, four RNTIs and the BP target's settings (``TERM`` CRC, ``BP_ITER`` 20,
-``BP_SCALE`` 14, BP registers at reset), at the Es/N0 where the model's list-8
-SCL reaches BLER 1e-2: +3.23 dB at E = 108, -0.62 dB at E = 216 and -6.82 dB at E = 864,
-QPSK over AWGN. The endings are given in the following table as a share of 5,000 sent DCIs
-or 5,000 noise-only candidates at each point, and, for sent DCIs, the share of each ending
-that an attempt 1, 2 or 3 run without the gate resolves at ``BP_AMP`` 3 (``make
-bp-list-study``).
+``BP_SCALE`` 14, BP registers at reset), at the Es/N0 where the model's list-8 SCL with the
+dead marks of section 6.6 reaches BLER 1e-2: +3.07 dB at E = 108, -0.84 dB at E = 216 and
+-7.27 dB at E = 864, QPSK over AWGN (10,000 codewords a point). The endings are given in the
+following table as a share of 5,000 sent DCIs or 5,000 noise-only candidates at each point,
+and, for sent DCIs, the share of each ending that an attempt 1, 2 or 3 run without the gate
+resolves at ``BP_AMP`` 2 (``make bp-list-study``).
 
 ===========================  ================  ================  =======  =======  =======
 First attempt ended          DCI E = 216       DCI E = 864       Noise    Noise    Noise
                              (resolved later)  (resolved later)  E = 108  E = 216  E = 864
 ===========================  ================  ================  =======  =======  =======
-Converged                    3.02 % (32 %)     2.26 % (35 %)     1.56 %   0.06 %   0
-Oscillation                  0.42 % (52 %)     0.30 % (67 %)     0.02 %   0        0
-Unconverged, flips 0 to 4    3.66 % (37 %)     2.50 % (35 %)     7.12 %   0.42 %   0
-Unconverged, flips 5 to 8    1.92 % (33 %)     1.26 % (44 %)     15.66 %  1.44 %   0.02 %
-Unconverged, flips 9 to 16   3.38 % (39 %)     2.88 % (41 %)     56.82 %  17.96 %  4.74 %
-Unconverged, flips 17 to 24  2.80 % (51 %)     11.50 % (47 %)    18.38 %  65.66 %  68.32 %
-Unconverged, flips 25 up     0.86 % (63 %)     3.26 % (46 %)     0.44 %   14.46 %  26.92 %
+Converged                    3.36 % (29 %)     2.32 % (27 %)     1.56 %   0.08 %   0
+Oscillation                  0.48 % (50 %)     0.32 % (56 %)     0.04 %   0        0
+Unconverged, flips 0 to 4    5.32 % (31 %)     4.00 % (30 %)     7.98 %   0.36 %   0.02 %
+Unconverged, flips 5 to 8    2.74 % (34 %)     2.58 % (29 %)     15.60 %  1.06 %   0.02 %
+Unconverged, flips 9 to 16   4.74 % (38 %)     4.70 % (40 %)     56.80 %  18.92 %  5.10 %
+Unconverged, flips 17 to 24  4.66 % (40 %)     20.60 % (39 %)    17.50 %  65.18 %  68.50 %
+Unconverged, flips 25 up     0.72 % (36 %)     6.00 % (33 %)     0.52 %   14.40 %  26.36 %
 ===========================  ================  ================  =======  =======  =======
 
 Every ending that a transmitted DCI reaches is also reached by noise, and a perturbed
-attempt rescues a third to a half of the misses of any ending. The flip count separates the
-two only at its low end. At E = 864 most misses of transmitted DCIs end unconverged with 17
-to 24 flips, where 68 % of the noise candidates also end, so no gate of this form both
-rescues them and keeps noise candidates below 0.25 extra attempts. The study evaluated
-every setting with ``BP_AMP`` 1 to 6 and ``FLIPS`` 0 to 64 on the same candidates. The
-figures of the chosen amplitude are given in the following table (``make bp-list-study``,
-``BP_SEED`` 0xACE1). The E = 216 and E = 864 columns give the reduction of the DCIs handed
-to SCL against the single pass, with the mean iterations of a resolved DCI counting every
-attempt, and the extra columns give the mean extra attempts of a noise candidate.
+attempt rescues about a third of the misses of any ending. The flip count separates the two
+only at its low end. At E = 864 the first attempt misses 40 % of the transmitted DCIs, and
+two thirds of those misses end unconverged with 17 or more flips, where 95 % of the noise
+candidates also end. No gate of this form both rescues them and keeps noise candidates below
+0.25 extra attempts. The study evaluated every setting with ``BP_AMP`` 1, 2, 3, 4, 6, 8 and
+12 and ``FLIPS`` 0 to 64 on the same candidates. The best figures at each amplitude are given
+in the following table (``make bp-list-study``, ``BP_SEED`` 0xACE1). The E = 216 and E = 864
+columns give the reduction of the DCIs handed to SCL against the single pass, with the mean
+iterations of a resolved DCI counting every attempt, and the extra columns give the mean
+extra attempts of a noise candidate.
 
-=======================  =============  =============  =======  =======  =======
-Gate at BP_AMP 3         E = 216        E = 864        Extra    Extra    Extra
-                         (iterations)   (iterations)   E = 108  E = 216  E = 864
-=======================  =============  =============  =======  =======  =======
-FLIPS 0, CONV 1, OSC 1   7.8 % (5.73)   3.7 % (7.45)   0.030    0.001    0
-FLIPS 4, CONV 1, OSC 1   13.7 % (5.98)  6.4 % (7.66)   0.123    0.005    0
-FLIPS 6, CONV 1, OSC 1   16.3 % (6.09)  7.2 % (7.72)   0.227    0.013    0
-FLIPS 20, CONV 1, OSC 1  31.4 % (6.63)  20.2 % (8.38)  2.766    0.983    0.346
-FLIPS 64, CONV 1, OSC 1  40.3 % (6.95)  44.2 % (9.62)  3.000    3.000    3.000
-=======================  =============  =============  =======  =======  =======
+===========================  ==============  ==============  =======  =======  =======
+Gate                         E = 216         E = 864         Extra    Extra    Extra
+                             (iterations)    (iterations)    E = 108  E = 216  E = 864
+===========================  ==============  ==============  =======  =======  =======
+AMP 12, FLIPS 0              0.0 % (5.77)    0.0 % (8.06)    0.007    0        0
+AMP 1, FLIPS 4, CONV, OSC    9.6 % (6.34)    3.2 % (8.54)    0.158    0.005    0
+AMP 2, FLIPS 3, CONV, OSC    10.1 % (6.35)   3.4 % (8.57)    0.105    0.004    0
+AMP 2, FLIPS 4, CONV, OSC    11.2 % (6.42)   3.8 % (8.64)    0.145    0.005    0
+AMP 2, FLIPS 6, CONV, OSC    13.7 % (6.57)   4.8 % (8.80)    0.250    0.009    0
+AMP 3, FLIPS 4, CONV, OSC    12.3 % (6.46)   2.8 % (8.48)    0.130    0.005    0
+AMP 3, FLIPS 6, CONV, OSC    14.4 % (6.59)   3.6 % (8.61)    0.236    0.009    0
+AMP 4, FLIPS 6, CONV, OSC    14.1 % (6.60)   2.1 % (8.36)    0.220    0.009    0
+AMP 6, FLIPS 6, CONV, OSC    11.9 % (6.44)   0.6 % (8.14)    0.215    0.008    0
+AMP 2, FLIPS 24, CONV, OSC   33.4 % (7.51)   28.4 % (11.14)  2.972    2.253    1.691
+===========================  ==============  ==============  =======  =======  =======
 
-The reset gate is ``FLIPS`` 4 with ``CONV`` and ``OSC`` set, at ``BP_AMP`` 3. It holds the
-noise figure at about half of its 0.25 limit at E = 108, where noise candidates end with the
-fewest flips, so that the limit still holds when the operating point moves. ``FLIPS`` 6
-gains about 2.6 and 0.8 points of reduction for a noise figure near the limit. Amplitude 2
-gives nearly the same reductions (13.2 % and 6.3 % at ``FLIPS`` 4) and amplitude 4 about
-2 points less at E = 864. The same study with ``BP_SEED`` 0x1D0F (option ``--bp-seed`` of
-the study's module) gives 13.4 % and 5.3 % with 0.126 extra attempts at E = 108. The
-target of at least 30 % fewer DCIs handed to SCL at E = 216 and 864 is not reached by any
-setting that meets the noise limit, and the list mode at the reset registers misses it
-(section 11.8).
+No setting meets the three targets together. At E = 864 the single pass alone already takes
+about 8.06 iterations a resolved DCI at this point (first row, whose gate lets through only
+unconverged attempts with no flip and rescues none there), and every extra attempt adds to
+it, so no gate meets the limit of 8 there. The choice therefore maximizes the smaller
+reduction under the noise limit alone. At ``BP_AMP`` 8 and above the attempts rescue almost
+nothing at E = 864. This is the second reset setting. The first, ``BP_AMP`` 3 with the same
+gate, was chosen at the operating points of the SCL rule without dead marks (-0.62 dB and
+-6.82 dB), and the lower points of the dead marks moved the best amplitude. The reset gate
+is now ``FLIPS`` 4 with ``CONV`` and ``OSC`` set, at ``BP_AMP`` 2. It gives the largest
+reduction at E = 864 of the settings whose noise figure stays clear of the 0.25 limit.
+``FLIPS`` 6 at the same amplitude gains 1 point at E = 864 but sits on the limit at E = 108
+(0.250), where noise candidates end with the fewest flips, so it would fail the limit on
+other candidates or after a small move of the operating point. The target of at least 30 %
+fewer DCIs handed to SCL at E = 216 and 864 is not reached by any setting that meets the
+noise limit, and the list mode at the reset registers misses it (section 11.8).
 
 11.5 Fixed positions
 --------------------

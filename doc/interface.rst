@@ -334,8 +334,8 @@ alone ends after 9.3 to 10.3 iterations on average (``make far``).
 
 The reset values of ``BP_AMP``, ``BP_SEED`` and ``BP_GATE`` were chosen on the bit-exact
 model from the first-attempt endings of sent DCIs and noise-only candidates at the SCL BLER
-1e-2 point, so that a noise candidate takes at most about half of its 0.25 allowance of
-extra attempts (architecture document, section 11.4).
+1e-2 point, so that a noise candidate stays well within its 0.25 allowance of extra
+attempts (architecture document, section 11.4).
 
 3.7 Error unit
 --------------
