@@ -772,28 +772,29 @@ target's descriptor settings, at the Es/N0 where the model's list-8 SCL reaches 
 ===========================  ============  ============  ============
 Figure                       DCI E = 216   DCI E = 864   PBCH E = 864
 ===========================  ============  ============  ============
-Es/N0 of SCL BLER 1e-2       -0.60 dB      -6.83 dB      -7.65 dB
-Handed to SCL, single pass   15.49 %       24.01 %       32.69 %
-Handed to SCL, list mode     13.49 %       22.76 %       31.24 %
-Fewer handed to SCL          12.9 %        5.2 %         4.4 %
-Iterations a resolved word   5.93          7.63          7.92
-Same, single pass            5.48          7.30          7.46
+Es/N0 of SCL BLER 1e-2       -0.85 dB      -7.28 dB      -7.87 dB
+Handed to SCL, single pass   22.39 %       41.50 %       40.95 %
+Handed to SCL, list mode     19.98 %       40.17 %       39.35 %
+Fewer handed to SCL          10.8 %        3.2 %         3.9 %
+Iterations a resolved word   6.48          8.55          8.37
+Same, single pass            5.84          8.06          7.82
 False reports by BP          0             0             0
 ===========================  ============  ============  ============
 
 The targets are at least 30 % fewer DCIs handed to SCL than the single pass and at most 8
 iterations a resolved DCI counting every attempt, at E = 216 and 864, and PBCH has no
-target. The iteration target is met and the reduction is missed at both E, as the study of
-section 11.4 predicts for any gate that meets the noise limit. Noise-only candidates at the
+target. The reduction is missed at both E, as the study of section 11.4 predicts for any
+gate that meets the noise limit. The iteration target is met at E = 216 and missed at
+E = 864, where the single pass alone already exceeds it. Noise-only candidates at the
 same points take the mean extra attempts given in the following table, against a limit of
 0.25 at each E.
 
 =========  ========  ===============  ==========================
 E          Es/N0     Extra attempts   Iterations (single pass)
 =========  ========  ===============  ==========================
-108        +3.23 dB  0.131            10.92 (9.63)
-216        -0.60 dB  0.005            9.59 (9.54)
-864        -6.83 dB  0.000            9.25 (9.25)
+108        +3.06 dB  0.142            11.05 (9.64)
+216        -0.85 dB  0.005            9.61 (9.55)
+864        -7.28 dB  0.000            9.21 (9.21)
 =========  ========  ===============  ==========================
 
 The operating points follow the model's SCL, so they move with any change to SCL's

@@ -126,10 +126,10 @@ The checks and targets are given in the following table.
 | False reports of noise-only DCI candidates, K = 64, four RNTIs, L = 8, BP with the reset registers, E = 108, 216 and 864, two noise sources, 20,000 candidates each, TERM CRC and both: SCL's upper estimate a candidate | at most L R 2^-24 = 1.9e-6 | 1.907e-6 at every point | `make far` |
 | Same, BP's upper estimate a candidate | at most 2^-22 = 2.4e-7 | at most 2.5e-8 | `make far` |
 | Same, false reports seen | none | 1 of 120,000 with each termination mode (SCL, AWGN at E = 864), missed (known issues) | `make far` |
-| BP list mode, `BP_LIST` = 3 at the reset registers, DCI K = 64, four RNTIs, at the model's SCL BLER 1e-2 point, 20,000 DCIs: fewer DCIs handed to SCL than the single pass, E = 216 (-0.60 dB) | at least 30 % | 12.9 % (15.49 % to 13.49 %), missed (known issues) | `make bp-list` |
-| Same, E = 864 (-6.83 dB) | at least 30 % | 5.2 % (24.01 % to 22.76 %), missed (known issues) | `make bp-list` |
-| Same, mean BP iterations of a resolved DCI over every attempt, E = 216 and 864 | at most 8 | 5.93 and 7.63 | `make bp-list` |
-| Same, mean extra attempts of a noise-only candidate, E = 108, 216 and 864, 20,000 each | at most 0.25 | 0.131, 0.005 and 0.000 | `make bp-list` |
+| BP list mode, `BP_LIST` = 3 at the reset registers, DCI K = 64, four RNTIs, at the model's SCL BLER 1e-2 point, 20,000 DCIs: fewer DCIs handed to SCL than the single pass, E = 216 (-0.85 dB) | at least 30 % | 10.8 % (22.39 % to 19.98 %), missed (known issues) | `make bp-list` |
+| Same, E = 864 (-7.28 dB) | at least 30 % | 3.2 % (41.50 % to 40.17 %), missed (known issues) | `make bp-list` |
+| Same, mean BP iterations of a resolved DCI over every attempt, E = 216 and 864 | at most 8 | 6.48 and 8.55 (single pass 5.84 and 8.06), missed at E = 864 (known issues) | `make bp-list` |
+| Same, mean extra attempts of a noise-only candidate, E = 108, 216 and 864, 20,000 each | at most 0.25 | 0.142, 0.005 and 0.000 | `make bp-list` |
 | False reports with the BP list mode (`BP_LIST` = 3, reset registers) and SCL with L = 4 and L = 8, same candidates as above: BP's upper estimate a candidate | at most L R 2^-27 (1.2e-7 at L = 4) | at most 4.5e-8 (E = 108, uniform bytes, 0.61 extra attempts), 9.9e-9 for AWGN | `make far` |
 | Same, false reports seen | none | 0 of 120,000 with each termination mode at L = 4 and at L = 8 | `make far` |
 
@@ -165,7 +165,7 @@ target.
 | BP iteration time, N = 32 to 512 | 2n(ceil(N/256) + 3) cycles | 40, 48, 56, 64 and 90 cycles, each at its bound | `make test SELECT=bp_core` |
 | UCI encode, A = 1,706, N = 1,024, two code blocks, unit run without bus stall | 600 cycles (E = 8,192), 900 (E = 16,383) | 534 and 821 cycles | `make test SELECT=uci` |
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
-| BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.65 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 32.69 % and 31.24 %; 7.92 | `make bp-list` |
+| BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.87 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 40.95 % and 39.35 %; 8.37 | `make bp-list` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
 | Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.3 to 10.3 | `make far` |
 | Same, words whose CRC BP tested a candidate, TERM CRC / both | none | at most 0.105 / 0.003 | `make far` |
@@ -409,18 +409,23 @@ hang.
   and runs only in `make test-long`; it passed on release 1.0 and was not run
   on this build.
 - The BP list mode misses its target of at least 30 % fewer DCIs handed to
-  SCL than the single pass (`make bp-list` fails): 12.9 % at E = 216 and
-  5.2 % at E = 864 at the reset registers. The gate study
-  (`make bp-list-study`, architecture section 11.4) evaluated every gate
-  setting with `BP_AMP` 1 to 6 on the same candidates. Transmitted DCIs that
-  BP misses at E = 864 mostly end unconverged with 17 to 24 flips, as 68 %
-  of noise candidates do, so every setting that keeps noise candidates below
-  0.25 extra attempts stays below about 8 % at E = 864, and 30 % there
-  needs a gate (`FLIPS` 24) that gives noise candidates 1.6 to 3 extra
-  attempts. The
-  reset gate keeps the noise figure at 0.13 (E = 108), about half its
-  limit. `make bp-list-short` stays in `make ci` on its known-issue list for
-  this miss alone.
+  SCL than the single pass (`make bp-list` fails): 10.8 % at E = 216 and
+  3.2 % at E = 864 at the reset registers (`BP_AMP` 2, `BP_GATE` `FLIPS` 4,
+  `CONV` 1, `OSC` 1), at the lower SCL BLER 1e-2 points of the dead marks
+  (-0.85 dB and -7.28 dB). The gate study (`make bp-list-study`, architecture
+  section 11.4) evaluated every gate setting with `BP_AMP` 1, 2, 3, 4, 6, 8
+  and 12 on the same candidates, and this second reset setting is its best
+  one with the noise figure clear of its limit. Transmitted DCIs that BP
+  misses at E = 864 mostly end unconverged with 17 or more flips, as 95 % of
+  noise candidates do, so every setting that keeps noise candidates below
+  0.25 extra attempts stays below about 5 % at E = 864. The reset gate keeps
+  the noise figure at 0.142 (E = 108).
+- At the same point the mean BP iterations of a resolved DCI at E = 864 are
+  8.55 against a limit of 8 (`make bp-list`). The single pass alone takes
+  8.06 there, so no gate setting meets this limit at the dead-mark operating
+  point. Because the run now misses more than the SCL share, its known-issue
+  line is not printed, and `make bp-list-short` fails in `make ci` unless
+  its short-run slack covers the iteration figure.
 - The list mode's occasion and carrier-aggregation targets with `BP_LIST` = 3
   on every candidate are top-level runs that were not part of the model work;
   the model's operating points of `make bp-list` are found with the SCL of
