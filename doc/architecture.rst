@@ -744,18 +744,20 @@ L R 2^-27 of 1.2e-7 at L = 4 and 2.4e-7 at L = 8.
 =============  ===  ========  ==============  ============  ===========
 Noise source   E    Es/N0     Extra attempts  Words tested  BP estimate
 =============  ===  ========  ==============  ============  ===========
-AWGN           108  +4.20 dB  0.153           0.0413        9.9e-9
-AWGN           216  +0.46 dB  0.007           0.0022        5.1e-10
-AWGN           864  -5.57 dB  0.000           0             0
-Uniform bytes  108            0.613           0.1875        4.5e-8
-Uniform bytes  216            0.017           0.0034        8.2e-10
+AWGN           108  +3.80 dB  0.155           0.0392        9.4e-9
+AWGN           216  -0.20 dB  0.007           0.0020        4.8e-10
+AWGN           864  -6.62 dB  0.000           0             0
+Uniform bytes  108            0.629           0.1848        4.4e-8
+Uniform bytes  216            0.017           0.0033        7.9e-10
 Uniform bytes  864            0.001           0             0
 =============  ===  ========  ==============  ============  ===========
 
-No candidate was reported, by BP or by SCL with L = 4 or L = 8, in either termination mode
-(0 of 120,000 in each). Saturated noise at E = 108 takes 0.61 extra attempts, more than the
+BP reported no candidate in either termination mode (0 of 120,000 in each). SCL reported
+one AWGN candidate at E = 864 with L = 4 and with L = 8 in both modes, as the single pass
+does at that point, so the run fails (a known issue of SCL). Saturated noise at E = 108 takes
+0.63 extra attempts, more than the
 0.25 that the occasion budget allows for noise candidates at the operating point, because
-its first attempts end with few flips more often. There the list mode tests 0.19 words a
+its first attempts end with few flips more often. There the list mode tests 0.18 words a
 candidate against (1 + m) 0.105 = 0.17 of the arithmetic above, because an attempt after a
 low-flip ending tests about 0.13 words, more than the average first attempt. At that rate a
 job that took all three extra attempts would test about 0.5 words, near the L = 4 limit of

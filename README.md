@@ -130,7 +130,7 @@ The checks and targets are given in the following table.
 | Same, E = 864 (-7.28 dB) | at least 30 % | 3.2 % (41.50 % to 40.17 %), missed (known issues) | `make bp-list` |
 | Same, mean BP iterations of a resolved DCI over every attempt, E = 216 and 864 | at most 8 | 6.48 and 8.55 (single pass 5.84 and 8.06), missed at E = 864 (known issues) | `make bp-list` |
 | Same, mean extra attempts of a noise-only candidate, E = 108, 216 and 864, 20,000 each | at most 0.25 | 0.142, 0.005 and 0.000 | `make bp-list` |
-| False reports with the BP list mode (`BP_LIST` = 3, reset registers) and SCL with L = 4 and L = 8, same candidates as above: BP's upper estimate a candidate | at most L R 2^-27 (1.2e-7 at L = 4) | at most 4.5e-8 (E = 108, uniform bytes, 0.61 extra attempts), 9.9e-9 for AWGN | `make far` |
+| False reports with the BP list mode (`BP_LIST` = 3, reset registers) and SCL with L = 4 and L = 8, same candidates as above: BP's upper estimate a candidate | at most L R 2^-27 (1.2e-7 at L = 4) | at most 4.4e-8 (E = 108, uniform bytes, 0.63 extra attempts), 9.4e-9 for AWGN | `make far` |
 | Same, false reports seen | none | 0 of 120,000 with each termination mode at L = 4 and at L = 8 | `make far` |
 
 The BLER, BP and false-report figures were measured on the bit-exact model
