@@ -423,9 +423,9 @@ hang.
 - At the same point the mean BP iterations of a resolved DCI at E = 864 are
   8.55 against a limit of 8 (`make bp-list`). The single pass alone takes
   8.06 there, so no gate setting meets this limit at the dead-mark operating
-  point. Because the run now misses more than the SCL share, its known-issue
-  line is not printed, and `make bp-list-short` fails in `make ci` unless
-  its short-run slack covers the iteration figure.
+  point. `make bp-list-short` misses it too (8.42, single pass 7.95), so it
+  no longer prints the line that marks the SCL-share miss as known, and its
+  step fails `make ci`. It stays on the known-issue list of `make ci`.
 - The list mode's occasion and carrier-aggregation targets with `BP_LIST` = 3
   on every candidate are top-level runs that were not part of the model work;
   the model's operating points of `make bp-list` are found with the SCL of
