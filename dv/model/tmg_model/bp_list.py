@@ -67,7 +67,7 @@ RUNS = {
     "short": {"scl": 2_000, "sent": 2_000, "noise": 2_000, "slack": 3.0},
 }
 STUDY = {"scl": 10_000, "sent": 5_000, "noise": 5_000}
-STUDY_AMPS = (1, 2, 3, 4, 6)
+STUDY_AMPS = (1, 2, 3, 4, 6, 8, 12)
 STUDY_FLIPS = (0, 1, 2, 3, 4, 6, 8, 10, 12, 14, 16, 18, 20, 24, 28, 32, 40, 48, 64)
 
 # Lower edges of the smallest-flip-count bins of unconverged endings
