@@ -113,47 +113,43 @@ module tmg_crc_calc #(
 
   assign poly = in_start ? in_poly : poly_reg;
 
-  // The count is split into powers of two, largest first, and each set bit
-  // shifts in the next chunk of the beat. This keeps the loop shallow for
-  // every count from 1 to DATA_W.
-  //
-  // in_start arrives late and fans out wide, so it is kept off the largest
-  // chunk. The shift is linear, so that chunk shifts the held remainder, the
-  // start state and the data apart, and the start is selected after it.
+  // The update is linear, so the held remainder and the beat are advanced
+  // apart and added. The beat's count bits enter as zeros ahead of its data
+  // (the data right-aligned in a full-width shift from a zero state), which
+  // leaves the data path free of the count. The remainder is advanced by
+  // every count at once and the count picks one, and a message start only
+  // picks between constants, late.
   generate
     for (poly_index = 0; poly_index < POLYS; poly_index = poly_index + 1) begin : g_poly
       localparam [23:0] TERMS = poly_terms(poly_index);
       localparam [23:0] KEEP = poly_keep(poly_index);
       localparam [23:0] ONES_STATE = crc_after_ones(TERMS);
-      localparam integer FIRST_STAGE = COUNT_W - 1;
 
-      reg     [       23:0] held_shift;
-      reg     [       23:0] start_shift;
-      reg     [       23:0] chain;
-      reg     [COUNT_W-1:0] offset;
-      reg     [ DATA_W-1:0] chunk_data;
-      integer               stage;
+      reg     [         23:0] held;
+      reg     [2*DATA_W-1:0] wide;
+      reg     [         23:0] data_part;
+      reg     [         23:0] held_part;
+      reg     [         23:0] ones_part;
+      reg     [         23:0] chain;
+      integer                 count;
 
       always @(*) begin
-        // Largest chunk
-        held_shift  = crc_reg & KEEP;
-        start_shift = ONES_STATE;
-        chain       = 24'd0;
-        if (in_count[FIRST_STAGE]) begin
-          held_shift  = crc_shift(held_shift, {DATA_W{1'b0}}, 1 << FIRST_STAGE, TERMS);
-          start_shift = crc_shift(start_shift, {DATA_W{1'b0}}, 1 << FIRST_STAGE, TERMS);
-          chain       = crc_shift(chain, in_data, 1 << FIRST_STAGE, TERMS);
-        end
-        chain = chain ^ (in_start ? (in_ones ? start_shift : 24'd0) : held_shift);
+        // Beat data
+        wide      = {in_data, {DATA_W{1'b0}}} >> in_count;
+        data_part = crc_shift(24'd0, wide[DATA_W-1:0], DATA_W, TERMS);
 
-        // Smaller chunks
-        for (stage = FIRST_STAGE - 1; stage >= 0; stage = stage - 1) begin
-          offset     = in_count & ~((1 << (stage + 1)) - 1);
-          chunk_data = in_data >> offset;
-          if (in_count[stage]) begin
-            chain = crc_shift(chain, chunk_data, 1 << stage, TERMS);
-          end
+        // Remainder and start state by count
+        held      = crc_reg & KEEP;
+        held_part = 24'd0;
+        ones_part = 24'd0;
+        for (count = 0; count <= DATA_W; count = count + 1) begin
+          held_part = held_part |
+              ({24{in_count == count}} & crc_shift(held, {DATA_W{1'b0}}, count, TERMS));
+          ones_part = ones_part |
+              ({24{in_count == count}} & crc_shift(ONES_STATE, {DATA_W{1'b0}}, count, TERMS));
         end
+
+        chain = data_part ^ (in_start ? (in_ones ? ones_part : 24'd0) : held_part);
       end
 
       assign advanced[poly_index*24+:24] = chain;
