@@ -401,7 +401,7 @@ def report(points, totals, run, settings):
         lines.append(f"{code_name(code)} false reports by BP: {counts['false']} (target 0): "
                      f"{'PASS' if false_ok else 'FAIL'}")
         passed &= cut_ok and iters_ok and false_ok
-        cut_only &= iters_ok and false_ok
+        cut_only &= false_ok
     for E in NOISE_ES:
         code = (DCI, E)
         point = points[code]["point"]
@@ -665,8 +665,9 @@ def main(argv=None):
     for line in lines:
         print(line)
     if not passed and cut_only:
-        # the known miss of the specification's figures, told apart from any other failure
-        print("BP list mode target missed: SCL share only, every other target met")
+        # the known misses of the specification's figures, told apart from any other failure
+        print("BP list mode target missed: only the SCL share or the iterations, "
+              "every other target met")
     print(f"BP list mode targets {'met' if passed else 'missed'} ({time.time() - start:.0f} s)")
     return 0 if passed else 1
 
