@@ -19,6 +19,7 @@ from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOL
                               RING_HP, RING_NP, SCL_ENGINES, ST_ABORTED, ST_NOT_FOUND, ST_OK,
                               TERM_BOTH, TERM_CRC, TERM_G, TYPE_DCI, TYPE_PBCH, TYPE_UCI)
 
+from . import bp_list
 from .defs import D
 from .engine_probes import (COMMIT_KINDS, COMMIT_TIE, DECIDED_STATUS, SCL_INSTANCES,
                             SCL_NAMES, BpTraceWatch, CapacityWatch)
@@ -124,6 +125,17 @@ ZERO_WRITE = "write of 0 reads 0x1"
 FINISHED_AFTER_DISABLE = {ENGINE_SCL: "SCL0 finishes a job after its disable",
                           ENGINE_SCL1: "SCL1 finishes a job after its disable"}
 ENABLE_BINS = list(ENABLE_STATES.values()) + [ZERO_WRITE] + list(FINISHED_AFTER_DISABLE.values())
+
+# BP list mode
+LIST_EXTRA_BINS = [0, 1, 2, 3]
+GATE_CLASS_NAMES = {BP_CONVERGED: "converged", BP_OSCILLATION: "oscillation",
+                    BP_UNCONVERGED: "unconverged"}
+GATE_BINS = [(name, decision) for name in GATE_CLASS_NAMES.values()
+             for decision in ("allowed", "refused")]
+LATER_CLASS_NAMES = {BP_RESOLVED: "resolved", BP_CONVERGED: "converged",
+                     BP_OSCILLATION: "oscillation", BP_UNCONVERGED: "unconverged",
+                     BP_WATCHDOG: "watchdog"}
+LATER_CLASS_BINS = list(LATER_CLASS_NAMES.values())
 
 
 # ===========================================================================
@@ -282,6 +294,21 @@ def c41_commit(item):
 
 @CoverPoint(f"{ROOT}.c42.scl_enable_state", bins=ENABLE_BINS)
 def c42_enable(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c43.bp_list_extra_attempts", bins=LIST_EXTRA_BINS)
+def c43_list_extra(extra):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c44.bp_list_gate", bins=GATE_BINS)
+def c44_list_gate(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c45.bp_list_later_class", bins=LATER_CLASS_BINS)
+def c45_list_later(name):
     pass
 
 
@@ -499,6 +526,8 @@ class FunctionalCoverage(uvm_subscriber):
         predicted = same_as_prediction(entry.record, record) == []
         if desc.bp_en and record.status in DECIDED + (D.ST_ERR_ECC, D.ST_ERR_WATCHDOG):
             self._sample_bp(record, desc, notes, outcome if predicted else None)
+        if desc.bp_en and getattr(desc, "bp_list", 0) and record.status in DECIDED:
+            self._sample_bp_list(record, job, notes, predicted)
         if entry.ring == RING_HP:
             self._sample_occasion(entry, record, job, desc, notes)
         retried = record.retried and not record.follower
@@ -535,6 +564,34 @@ class FunctionalCoverage(uvm_subscriber):
             if settings is not None:
                 c15_shift(settings.shift)
             c16_scale(desc.bp_scale)
+
+    @staticmethod
+    def _sample_bp_list(record, job, notes, predicted):
+        """C43 and the last attempt's class from the record; the gate decisions
+        and the classes of the attempts before the last from a replay of the
+        attempts, taken only for a record equal to its prediction."""
+        if record.bp_class == BP_NOT_RUN or record.follower:
+            return
+        c43_list_extra(record.bp_extra)
+        if record.bp_extra and record.bp_class in LATER_CLASS_NAMES:
+            c45_list_later(LATER_CLASS_NAMES[record.bp_class])
+        settings, mode = notes.get("bp"), notes.get("bp_list")
+        if not predicted or settings is None or mode is None or job.llr is None \
+                or record.bp_class == BP_WATCHDOG:
+            return
+        replay = bp_list.job_outcome(job, settings, mode, rntis=notes.get("rntis"))
+        if replay.extra != record.bp_extra or replay.last.cls != record.bp_class:
+            raise AssertionError(f"{job.label}: list-mode replay ends after {replay.extra} extra "
+                                 f"attempts in class {replay.last.cls}, the record after "
+                                 f"{record.bp_extra} in class {record.bp_class}")
+        for cls, allowed in replay.gate:
+            c44_list_gate((GATE_CLASS_NAMES[cls], "allowed" if allowed else "refused"))
+        for result in replay.attempts[1:-1]:
+            c45_list_later(LATER_CLASS_NAMES[result.cls])
+
+    def note_store_upset(self):
+        """An uncorrectable row placed in the store's array by a test."""
+        self.injected.add((D.ECC_MEM_STORE, UNCORRECTABLE))
 
     def _sample_occasion(self, entry, record, job, desc, notes):
         role = notes.get("occasion")
@@ -655,6 +712,13 @@ class FunctionalCoverage(uvm_subscriber):
             notes = {"cycle": cycle}
             if job.desc.is_decode and job.desc.bp_en:
                 notes["bp"] = model.bp_settings(job.desc)
+                notes["bp_list"] = bp_list.ListSettings(
+                    amp=model.apb_read(D.REG_BP_AMP)[0] & bp_list.AMP_MAX,
+                    seed=model.apb_read(D.REG_BP_SEED)[0] & bp_list.SEED_MASK,
+                    flips=model.apb_read(D.REG_BP_GATE)[0] >> D.BP_GATE_FLIPS_LSB
+                    & bp_list.FLIPS_MAX,
+                    conv=model.apb_read(D.REG_BP_GATE)[0] >> D.BP_GATE_CONV_BIT & 1,
+                    osc=model.apb_read(D.REG_BP_GATE)[0] >> D.BP_GATE_OSC_BIT & 1)
             job.notes["cover"] = notes
         if ring == RING_HP:
             self._note_occasions(jobs, records, leaders)

@@ -398,6 +398,7 @@ class CacheWatch:
 SCL_INSTANCES = ("u_scl", "u_scl1")
 CAPACITY_PATH = ("u_list", "capacity_reg")
 BP_TERM_PATH = ("u_bp", "u_term")
+BP_ATTEMPT_PATH = ("u_bp", "trace_attempt")
 DECIDED_STATUS = (0x00, 0x01)
 
 
@@ -502,6 +503,8 @@ class TraceBeat:
     g_pass: int
     crc_pass: int
     flips: int
+    # attempt of the list mode, None in a build without trace_attempt
+    attempt: int = None
 
 
 class BpTraceWatch:
@@ -515,6 +518,9 @@ class BpTraceWatch:
         self.signals = [find_handle(term, (name,)) if term is not None else None
                         for name in names]
         self.available = None not in self.signals
+        self.attempt = find_handle(term, ("trace_attempt",)) if term is not None else None
+        if self.attempt is None:
+            self.attempt = find_handle(dut, BP_ATTEMPT_PATH)
         self.passes = []
         self.listeners = []
         if self.available:
@@ -530,10 +536,67 @@ class BpTraceWatch:
             await edge
             if _bit(dut.rst_n) == 0 or not _bit(valid):
                 continue
+            attempt = _word(self.attempt) if self.attempt is not None else None
             beat = TraceBeat(iteration=_word(iteration), g_pass=_bit(g_pass),
-                             crc_pass=_word(crc_pass), flips=_word(flips))
+                             crc_pass=_word(crc_pass), flips=_word(flips), attempt=attempt)
             if beat.iteration == 1 or not self.passes:
                 self.passes.append([])
             self.passes[-1].append(beat)
             for listener in self.listeners:
                 listener(beat)
+
+
+# ===========================================================================
+# Channel store upsets
+# ===========================================================================
+STORE_PORTS = ("ld_req_valid", "inject_arm")
+STORE_MACRO = "g_fakeram_256x128"
+STORE_SEARCH_DEPTH = 3
+ROWS_PER_SLOT = 32
+
+
+def _children(handle):
+    try:
+        return list(handle)
+    except TypeError:
+        return []
+
+
+def _find_named(handle, name, depth):
+    found = getattr(handle, name, None)
+    if found is not None:
+        return found
+    if depth == 0:
+        return None
+    for child in _children(handle):
+        found = _find_named(child, name, depth - 1)
+        if found is not None:
+            return found
+    return None
+
+
+def store_macro(dut):
+    """The array model of the channel store's macro column 0."""
+    store = next((child for child in _children(dut)
+                  if all(getattr(child, port, None) is not None for port in STORE_PORTS)), None)
+    if store is None:
+        raise AssertionError("no channel store instance (ports ld_req_valid and inject_arm) "
+                             "inside the top")
+    block = _find_named(store, STORE_MACRO, STORE_SEARCH_DEPTH)
+    if block is None:
+        raise AssertionError(f"no {STORE_MACRO} block below the channel store")
+    return block.g_column[0].u_macro
+
+
+def upset_store_row(dut, slot, row, bits=(3, 60)):
+    """Inverts code-word bits of one stored row in the macro's array.
+
+    ECC_INJECT flips bits of a row when it is written, so an error that only a
+    later load of a slot meets, after the first loads read it clean, is placed
+    in the array between the loads.
+    """
+    cell = store_macro(dut).mem[slot * ROWS_PER_SLOT + row]
+    word = int(cell.value)
+    for bit in bits:
+        word ^= 1 << bit
+    cell.value = word

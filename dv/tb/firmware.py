@@ -147,24 +147,31 @@ class Firmware(uvm_component):
         await self.write_reg(D.REG_CTRL, value, mirror=mirror)
         self.ctrl = value & (ENABLE_BIT[RING_HP] | ENABLE_BIT[RING_NP])
 
-    async def set_bp(self, shift=None, stable=None, osc=None, noprog=None, wdog=None):
+    async def set_bp(self, shift=None, stable=None, osc=None, noprog=None, wdog=None,
+                     amp=None, seed=None, gate=None):
         """Writes the BP registers that are given, with no job in flight.
 
         The engines sample these registers when they accept a job, and the
         model reads them when the descriptors are published, so a change
-        waits until every predicted record has been written.
+        waits until every predicted record has been written. `gate` is the
+        whole BP_GATE word.
         """
         if self.scoreboard.pending():
             raise AssertionError("BP registers changed with jobs in flight")
         for address, value in ((D.REG_BP_SHIFT, shift), (D.REG_BP_STABLE, stable),
                                (D.REG_BP_OSC, osc), (D.REG_BP_NOPROG, noprog),
-                               (D.REG_WDOG_BP, wdog)):
+                               (D.REG_WDOG_BP, wdog), (D.REG_BP_AMP, amp),
+                               (D.REG_BP_SEED, seed), (D.REG_BP_GATE, gate)):
             if value is not None:
                 await self.write_reg(address, value)
                 readback = await self.read_reg(address)
                 if readback != value:
                     raise AssertionError(f"register {address:#05x} reads {readback:#x} after "
                                          f"writing {value:#x}")
+
+    async def set_bp_list(self, mode):
+        """BP_AMP, BP_SEED and BP_GATE from a bp_list.ListSettings."""
+        await self.set_bp(amp=mode.amp, seed=mode.seed, gate=mode.gate_word)
 
     # -------------------------------------------------------------------------
     # Set-up

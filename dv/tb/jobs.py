@@ -140,7 +140,8 @@ class JobFactory:
                    label=label or f"DCI K{K} E{E} N{1 << log2n} L{1 << list_log2}")
 
     def pbch(self, E=PBCH_E, log2n=9, list_log2=0, es_n0_db=None,
-             magnitude=demapper.NOISE_FREE_MAGNITUDE, label="", **fields):
+             magnitude=demapper.NOISE_FREE_MAGNITUDE, label="", scale=demapper.LLR_SCALE,
+             **fields):
         payload = self.rng.integers(0, 2, PBCH_A).astype(np.uint8)
         bits, checked = pbch_frame(payload, E, log2n)
         self.py3gpp_frames += checked
@@ -148,7 +149,7 @@ class JobFactory:
                           term=TERM_CRC, tag=self.next_tag())
         for name, value in fields.items():
             setattr(desc, name, value)
-        return Job(desc=desc, llr=self.channel(bits, es_n0_db, magnitude), payload=payload,
+        return Job(desc=desc, llr=self.channel(bits, es_n0_db, magnitude, scale), payload=payload,
                    noise_free=es_n0_db is None,
                    label=label or f"PBCH E{E} N{1 << log2n} L{1 << list_log2}")
 

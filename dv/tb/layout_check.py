@@ -12,6 +12,7 @@ DESCRIPTOR_FIELDS = [
     ("list_log2", 0, D.D_LIST_LSB), ("log2n", 0, D.D_LOG2N_LSB), ("tag", 0, D.D_TAG_LSB),
     ("K", D.D_WORD_K, D.D_K_LSB), ("E", D.D_WORD_K, D.D_E_LSB),
     ("bp_iter", D.D_WORD_BP, D.D_BP_ITER_LSB), ("bp_scale", D.D_WORD_BP, D.D_BP_SCALE_LSB),
+    ("bp_list", D.D_WORD_BP, D.D_BP_LIST_LSB),
     ("rnti_cnt", D.D_WORD_BP, D.D_RNTI_CNT_LSB), ("occ_cnt", D.D_WORD_BP, D.D_OCC_CNT_LSB),
     ("cce", D.D_WORD_CCE, D.D_CCE_LSB), ("agg", D.D_WORD_CCE, D.D_AGG_LSB),
     ("in_addr", D.D_WORD_IN_ADDR, 0), ("link_addr", D.D_WORD_LINK_ADDR, 0),
@@ -23,7 +24,8 @@ RECORD_FIELDS = [
     ("seq", 32 + D.R_SEQ_LSB), ("rnti", 32 + D.R_RNTI_LSB), ("rnti_idx", 64 + D.R_RNTI_IDX_LSB),
     ("engine", 64 + D.R_ENGINE_LSB), ("bp_iters", 64 + D.R_BP_ITERS_LSB),
     ("bp_class", 64 + D.R_BP_CLASS_LSB), ("retried", 64 + D.R_RETRIED_BIT),
-    ("metric", 64 + D.R_METRIC_LSB), ("leader", D.R_LEADER_LSB),
+    ("metric", 64 + D.R_METRIC_LSB), ("bp_extra", 64 + D.R_BP_EXTRA_LSB),
+    ("leader", D.R_LEADER_LSB),
 ]
 
 
