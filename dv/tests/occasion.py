@@ -2,11 +2,14 @@
 # occasion.py : blind-search occasions built from candidates
 # ---------------------------------------------------------------------------
 import dataclasses
+import os
 
 from tb.bp_setup import TARGET_LLR_SCALE, THRESHOLD_DB, bp_fields
 from tb.jobs import Job
 
 TARGET_CYCLES = 61_440
+# extra BP attempts of every BP candidate in the target runs, from the run file
+BP_LIST_ENV = "TB_BP_LIST"
 TARGET_LIST_LOG2 = 3
 # candidates per aggregation level for each of the two DCI sizes
 AGGREGATION = {1: 6, 2: 6, 4: 6, 8: 4, 16: 2}
@@ -51,7 +54,7 @@ def es_n0_of(E):
     return THRESHOLD_DB[216] if E <= 432 else THRESHOLD_DB[864]
 
 
-def target_occasion(fw, jobs, rng, grouped, bp_on=True):
+def target_occasion(fw, jobs, rng, grouped, bp_on=True, bp_list=0):
     """The 48-candidate occasion of the target.
 
     Aggregation levels 1 to 16 (E = 108 per CCE) for DCI sizes K = 48 and
@@ -61,8 +64,11 @@ def target_occasion(fw, jobs, rng, grouped, bp_on=True):
     Es/N0. Ungrouped, every candidate has a buffer of its own. Grouped, the
     UE-specific and common search spaces overlap: 16 candidates are checked
     again for the common RNTIs on the same CCEs, so 32 decode groups remain.
+    With BP on, every candidate carries `bp_list` extra attempts.
     """
-    fields = bp_fields() if bp_on else {}
+    fields = {}
+    if bp_on:
+        fields = bp_fields(bp_list=bp_list) if bp_list else bp_fields()
     shapes = []
     for K in DCI_K:
         for level, count in AGGREGATION.items():
@@ -109,3 +115,11 @@ def target_occasion(fw, jobs, rng, grouped, bp_on=True):
         for position, job in enumerate(extra):
             candidates.insert(2 * position + 1, job)
     return as_occasion(candidates)
+
+
+def target_bp_list():
+    """BP_LIST of the target runs: 0, or the run file's value."""
+    value = int(os.environ.get(BP_LIST_ENV, "0"))
+    if not 0 <= value <= 3:
+        raise ValueError(f"{BP_LIST_ENV} {value} outside 0 to 3")
+    return value

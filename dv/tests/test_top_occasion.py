@@ -5,7 +5,8 @@ import os
 
 import cocotb
 
-from occasion import TARGET_CYCLES, as_occasion, member, share_buffer, target_occasion
+from occasion import (TARGET_CYCLES, as_occasion, member, share_buffer, target_bp_list,
+                      target_occasion)
 from tb.bp_setup import THRESHOLD_DB, bp_fields, chosen_registers
 from tb.defs import D
 from tb.env import TopTest, run
@@ -411,7 +412,8 @@ class OccasionTarget(TopTest):
         fw, jobs, env = self.fw, self.jobs, self.env
         await fw.setup(hp_size=64, np_size=8, cq_size=64)
         await chosen_registers(fw)
-        occasion = target_occasion(fw, jobs, env.rng, self.grouped)
+        bp_list = target_bp_list()
+        occasion = target_occasion(fw, jobs, env.rng, self.grouped, bp_list=bp_list)
         if len(occasion) != 48:
             raise AssertionError(f"{len(occasion)} candidates in the occasion")
         await fw.publish(RING_HP)
@@ -424,6 +426,14 @@ class OccasionTarget(TopTest):
         await env.finish()
         cycles = env.scoreboard.last_phase_b_cycle - start.ar_cycle
         kind = "grouped" if self.grouped else "ungrouped"
+        if bp_list:
+            extra = [record.bp_extra for _, record in env.scoreboard.matched[RING_HP]
+                     if not record.follower]
+            noise = [predicted(job).bp_extra for job in occasion
+                     if job.notes.get("noise") and not predicted(job).follower]
+            kind += f", BP_LIST {bp_list}"
+            self.logger.info(f"extra BP attempts {sum(extra)} in {len(extra)} decode groups, "
+                             f"{sum(noise)} on {len(noise)} noise candidates")
         seed = os.environ.get("COCOTB_RANDOM_SEED", "?")
         engines = [record.engine for _, record in env.scoreboard.matched[RING_HP]]
         self.logger.info(f"{groups} decode groups, {ue_found} records found, BP resolved "

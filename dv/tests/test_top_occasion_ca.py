@@ -6,7 +6,7 @@ import os
 import cocotb
 
 from engines import BOTH, ONLY, SCL0, engine_summary, set_scl_enable
-from occasion import TARGET_CYCLES, target_occasion
+from occasion import TARGET_CYCLES, target_bp_list, target_occasion
 from tb.bp_setup import chosen_registers
 from tb.engine_probes import EngineProbe
 from tb.env import TopTest, run
@@ -41,7 +41,11 @@ class CaOccasion(TopTest):
         if self.scl_enable != BOTH:
             await set_scl_enable(fw, self.scl_enable)
         probe = EngineProbe(env.dut, env.monitor)
-        cells = [target_occasion(fw, jobs, env.rng, False, bp_on=flag) for flag in self.bp_on]
+        # the list mode, when the run asks for it, on the first cell only
+        bp_list = target_bp_list() if self.target else 0
+        cells = [target_occasion(fw, jobs, env.rng, False, bp_on=flag,
+                                 bp_list=bp_list if index == 0 else 0)
+                 for index, flag in enumerate(self.bp_on)]
         if [len(cell) for cell in cells] != [CANDIDATES] * CELLS:
             raise AssertionError(f"occasions of {[len(cell) for cell in cells]} candidates")
         await fw.publish(RING_HP)
@@ -61,12 +65,16 @@ class CaOccasion(TopTest):
         found = sum(record.found for record in records)
         full, most = probe.slot_occupancy(first, last)
         seed = os.environ.get("COCOTB_RANDOM_SEED", "?")
+        kind = self.kind
+        if bp_list:
+            kind += f", BP_LIST {bp_list} on the first cell"
+            self.logger.info(f"extra BP attempts {sum(record.bp_extra for record in records)}")
         self.logger.info(f"records found {found}, BP resolved "
                          f"{sum(r.engine == ENGINE_BP for r in records)}, SCL0 "
                          f"{sum(r.engine == ENGINE_SCL for r in records)}, SCL1 "
                          f"{sum(r.engine == ENGINE_SCL1 for r in records)}; "
                          f"{engine_summary(env, probe)}")
-        print(f"CA occasion cycles: {cycles} ({self.kind}, seed {seed}); all 8 store slots held "
+        print(f"CA occasion cycles: {cycles} ({kind}, seed {seed}); all 8 store slots held "
               f"in {full} cycles ({100.0 * full / cycles:.1f} %), at most {most} held",
               flush=True)
         if self.target and cycles > TARGET_CYCLES:
