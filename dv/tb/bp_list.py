@@ -173,7 +173,8 @@ def list_decode(llr6, tables, rntis, settings, bp_list, mode=RESET, first=0):
     attempt = first
     while True:
         if attempt == 0:
-            result = bp.bp_decode(llr6, tables, rntis, settings=settings)
+            single = replace(settings, bp_list=0) if hasattr(settings, "bp_list") else settings
+            result = bp.bp_decode(llr6, tables, rntis, settings=single)
         else:
             values = perturbed(llr6, mode.seed, attempt, mode.amp, fixed)
             result = _pass(bp.bp_shift(values, settings.shift), tables, rntis, settings)

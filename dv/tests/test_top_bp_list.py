@@ -17,8 +17,8 @@ from tb.jobs import Job
 from test_top_uci import UciTest
 from test_top_watchdog import BP_ITERATION_MAX, BP_LOAD_CYCLES, WDOG_DEFAULT
 from tmg_model import bp
-from tmg_model.layout import (BP_NOT_RUN, ENGINE_BP, RING_HP, RING_NP, SCL_ENGINES, ST_ERR_BP,
-                              ST_NOT_FOUND, ST_OK)
+from tmg_model.layout import (BP_NOT_RUN, BP_WATCHDOG, ENGINE_BP, RING_HP, RING_NP,
+                              SCL_ENGINES, ST_ERR_BP, ST_NOT_FOUND, ST_OK)
 
 SEARCH_TRIES = 400
 RECORD_LIMIT = 100_000
@@ -107,8 +107,13 @@ class ListTest(TopTest):
         if not self.trace.available or self.trace.attempt is None:
             raise AssertionError("the BP trace or its trace_attempt is missing from this build")
         self.beats = []
-        self.trace.listeners.append(self.beats.append)
+        self.beat_cycles = []
+        self.trace.listeners.append(self._take_beat)
         self.probe = EngineProbe(env.dut, env.monitor)
+
+    def _take_beat(self, beat):
+        self.beats.append(beat)
+        self.beat_cycles.append(self.env.monitor.cycle)
 
     async def run_one(self, ring, job, check_model=True):
         """Submits one job alone, waits for its record and checks its trace."""
@@ -558,8 +563,9 @@ class ListRegisters(TopTest):
 class ListSeedAmplitude(ListTest):
     """One DCI run under three perturbations (the reset seed, another seed,
     a larger amplitude), chosen so that the reference ends the three runs
-    differently: each record and trace as the model and the reference give
-    it for the registers of its run."""
+    differently, two of them in the attempt count or the outcome: each record
+    and trace as the model and the reference give it for the registers of
+    its run."""
 
     async def scenario(self):
         fw, jobs, env = self.fw, self.jobs, self.env
@@ -577,7 +583,9 @@ class ListSeedAmplitude(ListTest):
                            **list_fields())
             outcomes = [job_outcome(job, CHOSEN, mode) for mode in modes]
             endings = [ending(outcome) for outcome in outcomes]
-            if len(set(endings)) == len(modes) and all(end[0] >= 1 for end in endings):
+            attempts_found = {(end[0], end[3]) for end in endings}
+            if len(set(endings)) == len(modes) and all(end[0] >= 1 for end in endings) and \
+                    len(attempts_found) >= 2:
                 break
         else:
             raise AssertionError(f"no DCI with three different endings in {SEARCH_TRIES} tries")
@@ -625,6 +633,66 @@ class ListWatchdogRestart(ListTest):
         await env.finish()
 
 
+class ListWatchdogLater(ListTest):
+    """A job whose first attempt ends after a few iterations and whose
+    second runs much longer, first with the default WDOG_BP to time both
+    attempts from the trace, then again with a limit between the two: the
+    second attempt expires, the record gives class watchdog, BP_EXTRA 1 and
+    the iterations that attempt completed (within one of the count that a
+    counter restarted at the reload allows), and SCL decodes the job."""
+
+    async def scenario(self):
+        fw, jobs, env = self.fw, self.jobs, self.env
+        self.start_probes()
+        await fw.setup(hp_size=8, np_size=8, cq_size=16)
+        await chosen_registers(fw)
+        await fw.set_bp_list(LIST_MODE)
+        job = find(lambda: jobs.dci(64, 216, es_n0_db=THRESHOLD_DB[216] - 2.5, list_log2=3,
+                                    scale=SCALE, **list_fields()),
+                   lambda outcome: (not outcome.found and outcome.extra >= 1
+                                    and outcome.attempts[0].iters <= 8
+                                    and outcome.attempts[1].iters
+                                    >= outcome.attempts[0].iters + 7),
+                   "short first attempt, long second")
+        outcome = job.notes["list"]
+
+        # timing run
+        start = len(self.beats)
+        accepted = len(self.probe.bp_jobs)
+        await self.run_one(RING_HP, job)
+        beats = list(zip(self.beats[start:], self.beat_cycles[start:]))
+        accept = self.probe.bp_jobs[accepted].accepted
+        first_end = max(cycle for beat, cycle in beats if beat.attempt == 0)
+        second = [cycle for beat, cycle in beats if beat.attempt == 1]
+        iteration = (second[-1] - second[0]) // max(1, len(second) - 1)
+        limit = first_end - accept + 3 * iteration
+        if limit + 2 * iteration >= second[-1] - first_end:
+            raise AssertionError(f"{job.label}: attempts of {first_end - accept} and "
+                                 f"{second[-1] - first_end} cycles leave no room for the limit")
+        restarted = sum(1 for cycle in second if cycle - first_end < limit)
+        self.logger.info(f"attempt 0 ends {first_end - accept} cycles after acceptance, "
+                         f"iterations of {iteration} cycles, WDOG_BP {limit}, "
+                         f"{restarted} iterations of attempt 1 within it")
+
+        # expiry in attempt 1
+        await chosen_registers(fw, wdog=limit)
+        copy = copy_job(jobs, job, f"{job.label}, WDOG_BP {limit}")
+        expiries = await fw.read_reg(D.REG_WDOG_EXP)
+        await fw.submit(RING_HP, [copy])
+        entry = env.scoreboard.expected[RING_HP][-1]
+        choices = []
+        for count in range(max(0, restarted - 1), min(restarted + 2, outcome.attempts[1].iters)):
+            choice = dataclasses.replace(entry.record, bp_class=BP_WATCHDOG, bp_extra=1,
+                                         bp_iters=count)
+            choices.append(choice)
+        entry.record, entry.alternatives = choices[0], choices[1:]
+        await fw.wait_records(RECORD_LIMIT)
+        if await fw.read_reg(D.REG_WDOG_EXP) != expiries + 1:
+            raise AssertionError("WDOG_EXP did not count one BP expiry")
+        await chosen_registers(fw, wdog=WDOG_DEFAULT)
+        await env.finish()
+
+
 @cocotb.test()
 async def list_resolved(dut):
     await run(ListResolved)
@@ -668,3 +736,8 @@ async def list_seed_amplitude(dut):
 @cocotb.test()
 async def list_watchdog_restart(dut):
     await run(ListWatchdogRestart)
+
+
+@cocotb.test()
+async def list_watchdog_later(dut):
+    await run(ListWatchdogLater)
