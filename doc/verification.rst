@@ -117,6 +117,22 @@ T39   Top level: carrier-aggregation occasion,       ``top_occasion_ca``   At mo
 T40   Top level: SCL latency on each engine while    ``top_latency_ca``    At most 1,200 cycles;
       the other engine loads and BP and UCI builds   (``_short``)          contention seen on each
       are ahead of its own (design review R24)                             engine
+T41   Top level, BP list mode: DCIs and a PBCH       ``top_bp_list``       Records vs model, BP
+      resolved at attempts 1 to 3, the gate                                trace with its attempt vs
+      allowing and refusing each class, a group                            the model and a second
+      whose follower copies ``BP_EXTRA``, a store                          implementation, BP jobs,
+      error on the SCL load after four attempts                            ``ECC_UNCORR``,
+      (design review R33) and on the reload of                             ``WDOG_EXP``, register
+      attempts 1 and 3, ``ERR_BP`` at L = 1 and 2,                         values
+      ``BP_LIST`` with BP off and 0, the all-zero
+      rule on the first attempt only, registers,
+      seed and amplitude, the watchdog restarted
+      and expiring in a later attempt
+T42   Top level: occasion and carrier-aggregation    ``top_occasion_``     At most 61,440 cycles,
+      targets with ``BP_LIST`` 3 on every BP         ``target_list``,      worst of three seeds;
+      candidate (design review R31)                  ``top_occasion_``     extra attempts reported
+                                                     ``ca_list``
+                                                     (``_s2``, ``_s3``)
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -158,6 +174,21 @@ on the SCL job port (``scl_job_list_log2``), and the BP engine's iteration trace
 the ports. It decodes one job at a time, so every value seen between a job's publication and
 its record belongs to that job, and it counts engine jobs with the T28 probe to show that an
 empty slot reaches no engine.
+
+T41 reads the BP trace of T36 together with the engine's ``trace_attempt``, and the BP job
+and result handshakes of T37, so it decodes one job at a time. The trace of every job it
+builds must equal, beat by beat (attempt, iteration, flip count, G-matrix and CRC tests),
+the attempts of the model's list mode, and the same attempts computed by a second
+implementation written from the interface specification (``dv/tb/bp_list.py``), which also
+searches for the inputs on fixed seeds. An uncorrectable row that only a later load of a slot
+may meet (the SCL load after the last attempt, or the reload of attempt 1 or 3) is placed by
+inverting two bits of the stored row in the array of the store macro's simulation model,
+after the earlier loads and before the one aimed at, because ``ECC_INJECT`` acts on a row's
+write and every load of the slot would meet it. ``ECC_INJECT`` places the error on the first
+load. That BP does not run again after an SCL store error is seen as one BP job and no trace
+beat after the BP result, and a reload error resumes at its attempt when the trace holds each
+attempt once. The later-attempt watchdog case times the two attempts from the trace stamps of
+a first run and then sets ``WDOG_BP`` between them.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the
@@ -246,6 +277,11 @@ C41   Each commit choice of the scheduler for each engine: the only engine that 
 C42   Each ``SCL_EN`` state held over a job from its publication to its record (both, SCL0
       alone, SCL1 alone), a write of 0 read back as 0x1, and each engine finishing a job
       after it was disabled
+C43   Each ``BP_EXTRA`` from 0 to 3 on a job with ``BP_LIST`` above 0
+C44   Each gate decision of the list mode: converged, oscillation and unconverged misses,
+      each let through and refused
+C45   Each class that ends an attempt after the first: resolved, converged, oscillation,
+      unconverged and watchdog
 ====  ===================================================================================
 
 C40 and C42 are taken from the records of jobs that an SCL engine completed, followers left
@@ -258,6 +294,12 @@ C25 has four bins: a repetition-mode job whose sum at every circular-buffer posi
 CRC bit in decoding order, an uncorrectable store error on a job with the next job of its
 ring already published, and a UCI job at N = 32. The other corner cases of the requirements
 are C4 and C8.
+
+C43 to C45 are taken from the records of decoded jobs with BP on and ``BP_LIST`` above 0,
+followers left out. C43 and the class of the last attempt come from the record itself. The
+gate decisions and the classes of the attempts between the first and the last come from a
+replay of the job's attempts by the second implementation of T41, taken only for a record
+equal to its prediction, and a replay that ends otherwise than the record fails the test.
 
 C26 to C28 are sampled in every top-level run from the probes of T36. C26 and C27 are taken
 at each SCL result with status ``OK`` or ``NOT_FOUND``, and C28 at each beat of the BP trace.
