@@ -74,11 +74,9 @@ def agree(job, outcome=None):
     outcome = outcome or job.notes["list"]
     record = predicted(job)
     wanted = dict(bp_extra=outcome.extra, bp_class=outcome.last.cls,
-                  bp_iters=outcome.last.iters, found=int(outcome.found))
+                  bp_iters=outcome.last.iters, resolved_by_bp=outcome.found)
     seen = dict(bp_extra=record.bp_extra, bp_class=record.bp_class, bp_iters=record.bp_iters,
-                found=record.found)
-    if outcome.found:
-        wanted["engine"], seen["engine"] = ENGINE_BP, record.engine
+                resolved_by_bp=bool(record.found and record.engine == ENGINE_BP))
     if wanted != seen:
         raise AssertionError(f"{job.label}: the model predicts {seen}, the list-mode reference "
                              f"{wanted}")
@@ -426,6 +424,8 @@ class ListFieldChecks(UciTest):
                            label="DCI BP_LIST 0", **list_fields(0)) for _ in range(3)]
         pbch_single = jobs.pbch(es_n0_db=-8.0, list_log2=3, scale=SCALE, label="PBCH BP_LIST 0",
                                 **list_fields(0))
+        for job in rejected + pbch_rejected:
+            job.noise_free = False
         await fw.submit(RING_HP, rejected + accepted + ignored + single)
         uci_job = self.uci_job(20, 128, 7)
         uci_job.desc.bp_list = 3
