@@ -5,6 +5,7 @@
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.handle import HierarchyObject
 from cocotb.triggers import FallingEdge, First, RisingEdge, ValueChange
 
 from .defs import D
@@ -556,10 +557,11 @@ ROWS_PER_SLOT = 32
 
 
 def _children(handle):
-    try:
-        return list(handle)
-    except TypeError:
+    """Instances and generate blocks directly below `handle`; signals are left
+    alone, because iterating one walks its bits."""
+    if not isinstance(handle, HierarchyObject):
         return []
+    return [child for child in handle if isinstance(child, HierarchyObject)]
 
 
 def _find_named(handle, name, depth):
