@@ -184,8 +184,9 @@ class ListGate(ListTest):
     """Noise candidates with BP_LIST 3 that the reset gate stops (unconverged
     with a smallest flip count above BP_GATE.FLIPS) take no extra attempt.
     With CONV and OSC off, a converged and an oscillating candidate are
-    stopped too; with the gate open, a noise candidate takes its attempts
-    and still reports nothing."""
+    stopped too; with the gate open, a candidate whose later attempt
+    oscillates goes on, and a noise candidate takes its attempts and still
+    reports nothing."""
 
     async def scenario(self):
         fw, jobs, env = self.fw, self.jobs, self.env
@@ -227,8 +228,8 @@ class ListGate(ListTest):
         await fw.set_bp_list(LIST_MODE)
         allowed = find(lambda: jobs.dci(64, 216, es_n0_db=-1.5, list_log2=3,
                                         **list_fields(bp_iter=40)),
-                       lambda outcome: any(cls == bp.CLASS_OSCILLATION
-                                           for cls, _ in outcome.gate),
+                       lambda outcome: any(result.cls == bp.CLASS_OSCILLATION
+                                           for result in outcome.attempts[1:-1]),
                        "DCI at -1.50 dB, gate open", registers=oscillating)
         await self.run_one(RING_HP, allowed)
         await chosen_registers(fw)
