@@ -120,6 +120,8 @@ The checks and targets are given in the following table.
 | Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, worst of 12 trials an engine | at most 1,200 cycles | 951 cycles on SCL0, 951 on SCL1 | `make scl-latency` |
 | 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 36,760 ungrouped, 27,465 with overlapping search spaces | `make occasion` |
 | Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,661 | `make occasion-ca` |
+| Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 43,866 ungrouped, 33,644 with overlapping search spaces | `make occasion` |
+| Same carrier-aggregation load with `BP_LIST` 3 on the first cell, worst of three seeds | at most 61,440 cycles | 49,340 | `make occasion-ca` |
 | BP share of transmitted DCIs resolved at the SCL BLER 1e-3 point, K = 64, E = 216 (+0.46 dB), mean iterations of those resolved | at least 80 %, at most 8 | 98.1 %, 4.14 | `make bp-target` |
 | Same, E = 864 (-5.57 dB) | at least 80 %, at most 8 | 97.9 %, 5.41 | `make bp-target` |
 | False reports of noise-only DCI candidates, K = 64, four RNTIs, L = 8, BP with the reset registers, E = 108, 216 and 864, two noise sources, 20,000 candidates each, TERM CRC and both: SCL's upper estimate a candidate | at most L R 2^-24 = 1.9e-6 | 1.907e-6 at every point | `make far` |
