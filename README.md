@@ -418,7 +418,13 @@ hang.
   reset gate keeps the noise figure at 0.13 (E = 108), about half its
   limit. `make bp-list-short` stays in `make ci` on its known-issue list for
   this miss alone.
-- The list mode's occasion and carrier-aggregation targets with `BP_LIST` = 3
-  on every candidate are top-level runs that were not part of the model work;
-  the model's operating points of `make bp-list` are found with the SCL of
+- The model's operating points of `make bp-list` are found with the SCL of
   this build and move with any change to SCL's decisions.
+- With the reset gate (`CONV` 1), a candidate that carries a DCI for another
+  RNTI converges to a codeword whose CRC fails and takes all three extra
+  attempts. In the occasion runs with `BP_LIST` = 3 the six candidates that
+  carry a DCI (two for the UE, four for other RNTIs) took 9 to 12 of the 10
+  to 13 extra attempts of an occasion, and the noise candidates 0 to 3
+  (`make occasion`). The gate limit of 0.25 extra attempts is set for noise
+  candidates only, so an occasion with many DCIs for other UEs spends up to
+  four BP passes on each of them.
