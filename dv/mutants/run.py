@@ -17,6 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 OUT = ROOT / "build" / "mutants"
 KEPT_STATUS = ("waived", "equivalent")
+CYCLE_WATCHDOG = "watchdog: test still running after"
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
@@ -102,6 +103,12 @@ def judge(row, runs, jobs):
         return "killed", ", ".join(result["failed_tests"])
     if result["status"] == "passed":
         return "survived", f"{result['passed']} tests passed"
+    # A test's cycle watchdog that fired before the run met its wall-clock
+    # limit is a kill, although the tests after it kept the run going.
+    log_file = Path(result["log"])
+    if result["status"] == "timeout" and log_file.is_file() and \
+            CYCLE_WATCHDOG in log_file.read_text(errors="replace"):
+        return "killed", f"cycle watchdog of a test, then {result['detail']}"
     return "error", f"{result['status']}: {result['detail']} ({log_path})"
 
 
