@@ -15,7 +15,8 @@ from the review of the plan before design, and the S cases from a second review 
 record, occasion and error handling. R18 to R23 come from the review of the false-report
 rules, whose first version compared the decided word's discrepancy with a fraction of the
 slot's LLR magnitude, and R18, R22 and R23 fell with that test. R28 was measured on the
-list-capacity rule of R20, which the dead marks replaced. Each fault that held is listed below with its
+list-capacity rule of R20, which the dead marks replaced. R29 to R34 come from the review of
+the build order of code construction and the BP list mode. Each fault that held is listed below with its
 severity, the fix, and the test or run that covers it. A test marked planned does not exist
 yet.
 
@@ -167,6 +168,54 @@ R28   K = 64 at the SNR of BLER 1e-2 with the   High      A killed path is marke
       to the floating-point list-8 decoder                list never depends on a CRC outcome,    ``test_dead_paths_keep_their_slots``,
       grows to 0.39 dB at E = 216 and 0.47 dB             so the false-report bound stays         ``test_alive_path_pushed_out_ends_not_found``,
       at E = 864, against 0.25 dB.                        L R 2^-24.                              ``test_final_choice_takes_smallest_alive_path``
+R29   Carrier aggregation with BP on: BP, SCL0  Medium    A UCI request goes before the next BP   ``codecon_uci``
+      and SCL1 keep a decode build request                build once two BP builds have passed    ``test_uci_wait_scl_without_gap``,
+      pending without a gap, decode builds                it, and before the next SCL build once  ``test_uci_wait_short_scl_jobs``,
+      always go first, and a UCI job's table              four SCL builds have, so it waits for   ``test_uci_wait_full_bound``,
+      request waits until the load ends, so               at most seven builds (720 cycles).      ``test_uci_wait_long_scl_jobs``;
+      its watchdog can expire although nothing                                                    ``top_uci_wait`` (steady decode
+      is wrong.                                                                                   load, ``WDOG_UCI`` at reset and at
+                                                                                                  1,220)
+R30   SCL1 job, N = 512, K = 164, BP off, E =   Medium    SCL builds go first, oldest first,      ``codecon_uci``
+      257, committed at dispatch while a                  then BP builds, and UCI builds last. A  ``test_scl_after_aged_uci``,
+      decode build runs, with a UCI request               UCI request aged by two BP builds       ``test_build_order``;
+      aged past two decode builds and an older            passes BP builds only. An SCL job's     ``bsched_order``
+      BP build pending: the UCI and BP builds             tables wait for the build in progress   ``test_scl_tables_first``;
+      go first, and its tables arrive more                and the other engine's SCL build, and   ``top_uci_wait`` (every SCL wait
+      than 90 cycles after its last LLR.                  for one UCI build only when one         checked); ``top_latency_ca`` (full
+                                                          engine's SCL requests come less than    contention in every trial, ``make
+                                                          740 cycles apart.                       scl-latency``);
+                                                                                                  ``top_uci_wait_r30`` reaches no
+                                                                                                  aged UCI request at the top level
+                                                                                                  (known issue)
+R31   A 48-candidate occasion with the list     Medium    The mode improves BP's own decoding     ``make bp-list``; ``make
+      mode on: BP is the bottleneck (46 noise             and is set per job for jobs likely to   occasion``
+      candidates at about 770 cycles), noise              carry a codeword. The gate holds noise  (``top_occasion_target_list``,
+      candidates reach SCL whatever BP does,              candidates to a mean of 0.142, 0.005    ``_s2``, ``_s3``); ``make
+      and only the SCL decode of a missed                 and 0.000 extra attempts at E = 108,    occasion-ca``
+      transmitted DCI can be saved, while each            216 and 864 against 0.25, and the       (``top_occasion_ca_list``,
+      noise attempt adds about 770 cycles.                occasion and carrier-aggregation        ``_s2``, ``_s3``); ``top_bp_list``
+                                                          targets are measured with BP_LIST = 3   ``list_gate``; ``bp_list``
+                                                          on every candidate.                     ``test_gate``
+R32   DCI with L = 1, R = 1, BP_LIST = 3: four  Medium    BP's allowance stays L R 2^-27 for      ``front_cmd``
+      BP passes reach about 2.5e-8 against                every L and R. BP_LIST above 0 with L   ``test_bp_list_check``;
+      BP's allowance L R 2^-27 = 7.5e-9, and a            below 4 is rejected with ERR_BP, and    ``top_bp_list``
+      false-report run only at L = 8, R = 4               ``make far`` runs the list mode at L =  ``list_field_checks``; checker
+      hides it behind the flat 2^-22.                     4 and L = 8.                            ``a_job_bp_list_needs_list``;
+                                                                                                  ``make far``
+R33   A job misses all four BP attempts, then   Low       A retry after BP has finished goes to   ``top_bp_list``
+      its SCL load finds an uncorrectable row:            SCL and keeps the BP fields. A store    ``list_store_errors`` (SCL load
+      the retry restarts BP at attempt 1 and              error on the reload of attempt a        after four attempts, reloads of
+      repeats four misses whose outcome is                resumes BP at attempt a.                attempts 1 and 3); ``bp_list``
+      fixed by the LLRs and the seed, about                                                       ``test_reload_error``;
+      3,100 cycles on the bottleneck and five                                                     ``bsched_bp``
+      loads' exposure to another upset.                                                           ``test_bp_list_fields``
+R34   BP_ATTEMPTS of 2 bits must hold 0 (no     Low       The record gives BP_EXTRA, the extra    ``top_bp_list`` ``list_resolved``,
+      BP) and 1 to 4 attempts, so four                    attempts run (0 to 3), and BP_CLASS     ``list_group`` (a follower copies
+      attempts read as no BP.                             not run marks a job without BP.         BP_EXTRA); ``front_cmd_occ``
+                                                                                                  ``test_bp_list_in_key``;
+                                                                                                  scoreboard field compare in every
+                                                                                                  top-level run
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)
