@@ -27,131 +27,132 @@ README states which of them pass in the current build.
 ====  ============================================  ====================  =========================
 No.   Test                                          Run                   Checks
 ====  ============================================  ====================  =========================
-T1    SECDED: every single and double error          ``common_*``          Correction and detection
-T2    FIFO and RAM wrappers, random traffic          ``common_*``          Data, flags, checker
-T3    Sorter: random, ties, saturated, invalid       ``sorter``            L smallest, order, ties
-T4    CRC calculator and final check                 ``crc``               py3gpp's CRC
-T5    DMA: unaligned, 4 KB, errors, backpressure,    ``dma``               Data, bursts, priority,
-      reset in mid-traffic                                                 outstanding reads
-T6    Registers, field checks, records, abort,       ``front``             Interface sections 3 to 6
+T1    SECDED: every single and double error         ``common_*``          Correction and detection
+T2    FIFO and RAM wrappers, random traffic         ``common_*``          Data, flags, checker
+T3    Sorter: random, ties, saturated, invalid      ``sorter``            L smallest, order, ties
+T4    CRC calculator and final check                ``crc``               py3gpp's CRC
+T5    DMA: unaligned, 4 KB, errors, backpressure,   ``dma``               Data, bursts, priority,
+      reset in mid-traffic                                                outstanding reads
+T6    Registers, field checks, records, abort,      ``front``             Interface sections 3 to 6
       full completion ring, descriptor errors
-T7    Rate recovery over N, modes, boundary,         ``ratercv``           Model slot contents
+T7    Rate recovery over N, modes, boundary,        ``ratercv``           Model slot contents
       saturation, linked combining
-T8    Store: arbitration, injected errors            ``llr_store``         Data, ECC flags
-T9    Code construction over every DCI K and PBCH    ``codecon``           Model tables, ROM vs py3gpp
-T10   Scheduler: order, priority bound, slot         ``bsched``            One result per job
+T8    Store: arbitration, injected errors           ``llr_store``         Data, ECC flags
+T9    Code construction over every DCI K and PBCH   ``codecon``           Model tables, ROM vs
+                                                                          py3gpp
+T10   Scheduler: order, priority bound, slot        ``bsched``            One result per job
       reuse, abort, read errors, all-zero, retry
-T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead     ``scl``,              Survivors after each sort,
-      marks, a list ended by a kill or by a sort,    ``scl_short_reset``   results, kills, dead marks
-      a one-cycle reset at the end of a channel
+T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead    ``scl``,              Survivors after each
+      marks, a list ended by a kill or by a sort,   ``scl_short_reset``   sort, results, kills,
+      a one-cycle reset at the end of a channel                           dead marks
       load
-T12   SCL latency, N = 512, K = 164, L = 8           ``scl``               Cycle count
-T13   Top level: DCI and PBCH, noise-free and        ``top_*``             Records vs model and
-      AWGN, L = 1                                                          py3gpp payloads
-T14   Top level: field errors, SLVERR and DECERR,    ``top_*``             Records, drained state
+T12   SCL latency, N = 512, K = 164, L = 8          ``scl``               Cycle count
+T13   Top level: DCI and PBCH, noise-free and       ``top_*``             Records vs model and
+      AWGN, L = 1                                                         py3gpp payloads
+T14   Top level: field errors, SLVERR and DECERR,   ``top_*``             Records, drained state
       abort during a burst, full completion ring
-T15   Top level: reset in mid-traffic, APB access    ``top_*``             Design review R7
+T15   Top level: reset in mid-traffic, APB access   ``top_*``             Design review R7
       in the first cycle after reset
-T16   Top level: random jobs with backpressure and   ``top_*``             Scoreboard
+T16   Top level: random jobs with backpressure and  ``top_*``             Scoreboard
       random initial datapath state
-T17   Formal: completion ordering, record tags       ``formal``            k-induction, depth 2,
-      and fields of every record kind, phase after   (``rob_order``)       reorder buffers 2 + 2,
-      body, at the reorder buffers and the                                 4 + 2 and 16 + 4
+T17   Formal: completion ordering, record tags and  ``formal``            k-induction, depth 2,
+      fields of every record kind, phase after      (``rob_order``)       reorder buffers 2 + 2, 4
+      body, at the reorder buffers and the                                + 2 and 16 + 4
       completion writer
-T18   Formal: pointer memory no-alias rule           ``formal``            k-induction, depth 8,
-                                                                           4 paths, 3 stages
-T19   BP engine: every iteration's decisions,        ``bp*``               Model trace and result,
-      classes, shifts, scales, watchdog, abort, the                        iteration time, channel
-      qualifying test of a CRC pass (the first                             bank of each attempt
+T18   Formal: pointer memory no-alias rule          ``formal``            k-induction, depth 8, 4
+                                                                          paths, 3 stages
+T19   BP engine: every iteration's decisions,       ``bp*``               Model trace and result,
+      classes, shifts, scales, watchdog, abort,                           iteration time, channel
+      the qualifying test of a CRC pass (the first                        bank of each attempt
       iteration alone in ``bp_term``); list mode
-      (``bp_list``): perturbed reloads at N = 32 to
-      512 in each rate-matching mode, fixed
+      (``bp_list``): perturbed reloads at N = 32
+      to 512 in each rate-matching mode, fixed
       positions, each gate decision, watchdog,
       store error and abort in a later attempt,
       ``BP_LIST`` 0
-T20   Occasion scan, groups, outcome cache,          ``front_cmd_occ``     Spec 5.3 reference,
-      review cases R2, R6, R12 to R15                                      records
-T21   UCI encoder over A, N, modes, errors, abort    ``uci``               Model output image,
-                                                                           cycle bound
-T22   Error unit: counts, capture, injection         ``err``               Cycle model
-T23   Top level: BP, occasions, UCI, store upsets,   ``top_*``             Records vs model,
-      occasion target, latency, reset rule                                 cycle targets
-T24   Top level: SCL watchdog at acceptance and in   ``top_watchdog``      Records, ``WDOG_EXP``,
-      mid-decode, one expiry then a decode, BP                             cause, reread LLRs
+T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``     Spec 5.3 reference,
+      cases R2, R6, R12 to R15                                            records
+T21   UCI encoder over A, N, modes, errors, abort   ``uci``               Model output image, cycle
+                                                                          bound
+T22   Error unit: counts, capture, injection        ``err``               Cycle model
+T23   Top level: BP, occasions, UCI, store upsets,  ``top_*``             Records vs model, cycle
+      occasion target, latency, reset rule                                targets
+T24   Top level: SCL watchdog at acceptance and in  ``top_watchdog``      Records, ``WDOG_EXP``,
+      mid-decode, one expiry then a decode, BP                            cause, reread LLRs
       watchdog in mid-pass, UCI watchdog
-T25   Top level: outcome cache upsets, corrected,    ``top_cache``         Records, ECC counts,
-      uncorrectable, and a three-bit upset that                            ``ECC_FIRST``,
-      the follower recheck catches                                         ``INTERNAL_ERR``, causes
-T26   Top level: corner cases of the requirements    ``top_corners``       Records vs model, cycles
-      (table below)                                  and others
-T27   Top level: occasion member with its own        ``top_occ_visible``   Records by the rule of
-      ``OCC_START`` rejected with                                          interface section 5.3
-      ``ERR_OCC_VISIBLE``, grouped by the scan                             and by the model
-T28   Top level: SCL latency, N = 512, K = 164,      ``top_latency``       At most 1,200 cycles;
-      L = 8, BP off, from the last LLR row stored                          BP on reported beside it
-      to the SCL decision
-T29   Formal: sorter selection                       ``formal``            k-induction, every
-                                                                           property at 4 lanes, the
-                                                                           first stage at 16
-T30   Formal: scheduler jobs and SCL watchdog        ``formal``            k-induction, depth 16,
-                                                                           2 slots
-T31   Top level: CI and CQ_PI read in the cycle      ``top_setup``         Read value 0, records
+T25   Top level: outcome cache upsets, corrected,   ``top_cache``         Records, ECC counts,
+      uncorrectable, and a three-bit upset that                           ``ECC_FIRST``,
+      the follower recheck catches                                        ``INTERNAL_ERR``, causes
+T26   Top level: corner cases of the requirements   ``top_corners`` and   Records vs model, cycles
+      (table below)                                 others
+T27   Top level: occasion member with its own       ``top_occ_visible``   Records by the rule of
+      ``OCC_START`` rejected with                                         interface section 5.3 and
+      ``ERR_OCC_VISIBLE``, grouped by the scan                            by the model
+T28   Top level: SCL latency, N = 512, K = 164, L   ``top_latency``       At most 1,200 cycles; BP
+      = 8, BP off, from the last LLR row stored to                        on reported beside it
+      the SCL decision
+T29   Formal: sorter selection                      ``formal``            k-induction, every
+                                                                          property at 4 lanes, the
+                                                                          first stage at 16
+T30   Formal: scheduler jobs and SCL watchdog       ``formal``            k-induction, depth 16, 2
+                                                                          slots
+T31   Top level: CI and CQ_PI read in the cycle     ``top_setup``         Read value 0, records
       after a set-up, cache flips that cancel
-T32   Top level: persistent injection into the       ``top_persist``       Records, counts, capture
+T32   Top level: persistent injection into the      ``top_persist``       Records, counts, capture
       store and the outcome cache
-T33   Top level: UCI at the largest E with one and   ``top_uci_limits``    Output image vs model,
-      two code blocks                                                      encode-time bound
-T34   Reduced engines of the layout (BP 32           ``bp_reduced``,       Model trace and results
-      elements, SCL L up to 2, N up to 128)          ``scl_reduced``
-T35   False reports of noise-only DCI candidates     ``far``               No false report; CRC
-      (bit-exact model)                                                    tests per candidate
-T36   Top level: SCL dead marks on noise and on      ``top_false``         Records vs model,
-      decoded DCIs, an alive path pushed out, every                        SCL time of an early
-      path killed at the first CRC bit, scrambled                          end, BP trace vs
-      bits in three leaves at E = 108, a BP CRC pass                       model, engine
-      that does not count, empty slots and an empty                        handshakes
-      leader, demapper scales 2 to 8
-T37   Top level, both SCL engines: busy at once,     ``top_scl2``,         Records vs model, ENGINE,
-      an engine disabled in mid-traffic, a write     ``top_scl2_errors``   commits and starts per
-      of 0 to ``SCL_EN``, watchdog and store                               engine, choice rule,
-      upset on each engine, abort with both busy,                          ``WDOG_EXP``,
-      PBCH beside DCI, occasions with followers                            ``ECC_FIRST.ENGINE``
-T38   Top level: random jobs, groups and             ``top_scl2_random``   Scoreboard, both ENGINE
-      ``SCL_EN`` writes, with backpressure                                 codes seen
-T39   Top level: carrier-aggregation occasion,       ``top_occasion_ca``   At most 61,440 cycles;
-      two cells of 48 candidates, BP on for the      (``_s2``, ``_s3``,    slot occupancy reported
-      first; with SCL1 off and BP on for both        ``_side``)
-T40   Top level: SCL latency on each engine while    ``top_latency_ca``    At most 1,200 cycles;
-      the other engine loads and BP and UCI builds   (``_short``)          contention reached in
-      are pending (design review R24)                                      every trial
-T41   Top level: UCI jobs beside a steady DCI load   ``top_uci_wait``      Records vs model, no
-      with BP on and off that keeps both SCL                               ``WDOG_EXP``, build rank
-      engines and BP busy, with N = 512 and with                           at every take, UCI and
-      N = 64 SCL jobs, ``WDOG_UCI`` at reset and                           SCL waits within the
-      just above the wait and encode bounds                                code-construction bounds
+T33   Top level: UCI at the largest E with one and  ``top_uci_limits``    Output image vs model,
+      two code blocks                                                     encode-time bound
+T34   Reduced engines of the layout (BP 32          ``bp_reduced``,       Model trace and results
+      elements, SCL L up to 2, N up to 128)         ``scl_reduced``
+T35   False reports of noise-only DCI candidates    ``far``               No false report; CRC
+      (bit-exact model)                                                   tests per candidate
+T36   Top level: SCL dead marks on noise and on     ``top_false``         Records vs model, SCL
+      decoded DCIs, an alive path pushed out,                             time of an early end, BP
+      every path killed at the first CRC bit,                             trace vs model, engine
+      scrambled bits in three leaves at E = 108, a                        handshakes
+      BP CRC pass that does not count, empty slots
+      and an empty leader, demapper scales 2 to 8
+T37   Top level, both SCL engines: busy at once,    ``top_scl2``,         Records vs model, ENGINE,
+      an engine disabled in mid-traffic, a write    ``top_scl2_errors``   commits and starts per
+      of 0 to ``SCL_EN``, watchdog and store upset                        engine, choice rule,
+      on each engine, abort with both busy, PBCH                          ``WDOG_EXP``,
+      beside DCI, occasions with followers                                ``ECC_FIRST.ENGINE``
+T38   Top level: random jobs, groups and            ``top_scl2_random``   Scoreboard, both ENGINE
+      ``SCL_EN`` writes, with backpressure                                codes seen
+T39   Top level: carrier-aggregation occasion, two  ``top_occasion_ca``   At most 61,440 cycles;
+      cells of 48 candidates, BP on for the first;  (``_s2``, ``_s3``,    slot occupancy reported
+      with SCL1 off and BP on for both              ``_side``)
+T40   Top level: SCL latency on each engine while   ``top_latency_ca``    At most 1,200 cycles;
+      the other engine loads and BP and UCI builds  (``_short``)          contention reached in
+      are pending (design review R24)                                     every trial
+T41   Top level: UCI jobs beside a steady DCI load  ``top_uci_wait``      Records vs model, no
+      with BP on and off that keeps both SCL                              ``WDOG_EXP``, build rank
+      engines and BP busy, with N = 512 and with N                        at every take, UCI and
+      = 64 SCL jobs, ``WDOG_UCI`` at reset and                            SCL waits within the
+      just above the wait and encode bounds                               code-construction bounds
       (design review R29)
-T42   Top level: SCL commits beside an aged UCI      ``top_uci_wait_r30``  SCL build right after
-      request and a waiting BP request (design                             the build in progress
-      review R30)                                                          and the other engine's
-T43   Top level: DCI candidates beside UCI jobs      ``top_uci_queue``     BP or an SCL engine busy
-      queued on the normal ring                                            whenever a candidate
-                                                                           waits, within 300 cycles
-T44   Top level, BP list mode: DCIs and a PBCH       ``top_bp_list``       Records vs model, BP
-      resolved at attempts 1 to 3, the gate                                trace with its attempt vs
-      allowing and refusing each class, a group                            the model and a second
-      whose follower copies ``BP_EXTRA``, a store                          implementation, BP jobs,
-      error on the SCL load after four attempts                            ``ECC_UNCORR``,
-      (design review R33) and on the reload of                             ``WDOG_EXP``, register
-      attempts 1 and 3, ``ERR_BP`` at L = 1 and 2,                         values
+T42   Top level: SCL commits beside an aged UCI     ``top_uci_wait_r30``  SCL build right after the
+      request and a waiting BP request (design                            build in progress and the
+      review R30)                                                         other engine's
+T43   Top level: DCI candidates beside UCI jobs     ``top_uci_queue``     BP or an SCL engine busy
+      queued on the normal ring                                           whenever a candidate
+                                                                          waits, within 300 cycles
+T44   Top level, BP list mode: DCIs and a PBCH      ``top_bp_list``       Records vs model, BP
+      resolved at attempts 1 to 3, the gate                               trace with its attempt vs
+      allowing and refusing each class, a group                           the model and a second
+      whose follower copies ``BP_EXTRA``, a store                         implementation, BP jobs,
+      error on the SCL load after four attempts                           ``ECC_UNCORR``,
+      (design review R33) and on the reload of                            ``WDOG_EXP``, register
+      attempts 1 and 3, ``ERR_BP`` at L = 1 and 2,                        values
       ``BP_LIST`` with BP off and 0, the all-zero
       rule on the first attempt only, registers,
       seed and amplitude, the watchdog restarted
       and expiring in a later attempt
-T45   Top level: occasion and carrier-aggregation    ``top_occasion_``     At most 61,440 cycles,
-      targets with ``BP_LIST`` 3 on every BP         ``target_list``,      worst of three seeds;
-      candidate (design review R31)                  ``top_occasion_``     extra attempts reported
-                                                     ``ca_list``
-                                                     (``_s2``, ``_s3``)
+T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At most 61,440 cycles,
+      targets with ``BP_LIST`` 3 on every BP        ``target_list``,      worst of three seeds;
+      candidate (design review R31)                 ``top_occasion_``     extra attempts reported
+                                                    ``ca_list``
+                                                    (``_s2``, ``_s3``)
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
