@@ -99,6 +99,52 @@ module tmg_crc_calc #(
       endcase
     end
   endfunction
+  // Remainder bit out_bit after count shifts of a remainder with only
+  // bit in_bit set, or of a zero remainder fed with only data bit in_bit
+  function [23:0] held_mask;
+    input [4:0] out_bit;
+    input integer count;
+    input [23:0] terms;
+    integer in_bit;
+    reg [23:0] state;
+    begin
+      held_mask = 24'd0;
+      for (in_bit = 0; in_bit < 24; in_bit = in_bit + 1) begin
+        state = crc_shift(24'd1 << in_bit, {DATA_W{1'b0}}, count, terms);
+        held_mask[in_bit] = state[out_bit];
+      end
+    end
+  endfunction
+
+  function [DATA_W-1:0] data_mask;
+    input [4:0] out_bit;
+    input integer count;
+    input [23:0] terms;
+    integer in_bit;
+    reg [23:0] state;
+    reg [DATA_W-1:0] data;
+    begin
+      data_mask = {DATA_W{1'b0}};
+      for (in_bit = 0; in_bit < DATA_W; in_bit = in_bit + 1) begin
+        data = {DATA_W{1'b0}};
+        data[in_bit] = 1'b1;
+        state = crc_shift(24'd0, data, count, terms);
+        data_mask[in_bit] = state[out_bit];
+      end
+    end
+  endfunction
+
+  function ones_bit;
+    input [4:0] out_bit;
+    input integer count;
+    input [23:0] ones_state;
+    input [23:0] terms;
+    reg [23:0] state;
+    begin
+      state = crc_shift(ones_state, {DATA_W{1'b0}}, count, terms);
+      ones_bit = state[out_bit];
+    end
+  endfunction
   /* verilator coverage_on */
 
   // ===========================================================================
@@ -110,45 +156,65 @@ module tmg_crc_calc #(
   wire [POLYS*24-1:0] advanced;
   reg  [        23:0] crc_next;
   genvar poly_index;
+  genvar shift_count;
+  genvar bit_index;
 
   assign poly = in_start ? in_poly : poly_reg;
 
-  // The update is linear, so the held remainder and the beat are advanced
-  // apart and added. The beat's count bits enter as zeros ahead of its data
-  // (the data right-aligned in a full-width shift from a zero state), which
-  // leaves the data path free of the count. The remainder is advanced by
-  // every count at once and the count picks one, and a message start only
-  // picks between constants, late.
+  // The update is linear, so every remainder bit is an XOR of held
+  // remainder bits and beat bits, chosen by the count alone. The count picks
+  // constant masks, and each bit is one flat XOR of the masked inputs, so no
+  // input passes through a chain of shift steps. A message start only picks
+  // a constant per count, late.
   generate
     for (poly_index = 0; poly_index < POLYS; poly_index = poly_index + 1) begin : g_poly
       localparam [23:0] TERMS = poly_terms(poly_index);
       localparam [23:0] KEEP = poly_keep(poly_index);
       localparam [23:0] ONES_STATE = crc_after_ones(TERMS);
 
-      reg     [         23:0] held;
-      reg     [2*DATA_W-1:0] wide;
-      reg     [         23:0] data_part;
-      reg     [         23:0] held_part;
-      reg     [         23:0] ones_part;
-      reg     [         23:0] chain;
-      integer                 count;
+      wire [23:0] held;
+      wire [23:0] held_pick [0:DATA_W];
+      wire [23:0] ones_pick [0:DATA_W];
+      wire [DATA_W-1:0] data_pick [0:DATA_W][0:23];
+      reg  [23:0] chain;
+
+      assign held = crc_reg & KEEP;
+
+      // Masks of each count
+      for (shift_count = 0; shift_count <= DATA_W; shift_count = shift_count + 1) begin : g_count
+        wire hit;
+        assign hit = (in_count == shift_count);
+        for (bit_index = 0; bit_index < 24; bit_index = bit_index + 1) begin : g_bit
+          localparam [23:0] HELD_MASK = held_mask(bit_index, shift_count, TERMS);
+          localparam [DATA_W-1:0] DATA_MASK = data_mask(bit_index, shift_count, TERMS);
+          localparam ONES_BIT = ones_bit(bit_index, shift_count, ONES_STATE, TERMS);
+          assign held_pick[shift_count][bit_index] = hit & (^(held & HELD_MASK));
+          assign data_pick[shift_count][bit_index] = {DATA_W{hit}} & DATA_MASK;
+          assign ones_pick[shift_count][bit_index] = hit & ONES_BIT;
+        end
+      end
+
+      integer pick;
+      integer out_bit;
+      reg [23:0] held_part;
+      reg [23:0] ones_part;
+      reg [DATA_W-1:0] data_select;
+      reg [23:0] data_part;
 
       always @(*) begin
-        // Beat data
-        wide      = {in_data, {DATA_W{1'b0}}} >> in_count;
-        data_part = crc_shift(24'd0, wide[DATA_W-1:0], DATA_W, TERMS);
-
-        // Remainder and start state by count
-        held      = crc_reg & KEEP;
         held_part = 24'd0;
         ones_part = 24'd0;
-        for (count = 0; count <= DATA_W; count = count + 1) begin
-          held_part = held_part |
-              ({24{in_count == count}} & crc_shift(held, {DATA_W{1'b0}}, count, TERMS));
-          ones_part = ones_part |
-              ({24{in_count == count}} & crc_shift(ONES_STATE, {DATA_W{1'b0}}, count, TERMS));
+        for (pick = 0; pick <= DATA_W; pick = pick + 1) begin
+          held_part = held_part | held_pick[pick];
+          ones_part = ones_part | ones_pick[pick];
         end
-
+        for (out_bit = 0; out_bit < 24; out_bit = out_bit + 1) begin
+          data_select = {DATA_W{1'b0}};
+          for (pick = 0; pick <= DATA_W; pick = pick + 1) begin
+            data_select = data_select | data_pick[pick][out_bit];
+          end
+          data_part[out_bit] = ^(in_data & data_select);
+        end
         chain = data_part ^ (in_start ? (in_ones ? ones_part : 24'd0) : held_part);
       end
 
