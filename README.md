@@ -40,16 +40,16 @@ listed below.
 
 | Unit | What works |
 |---|---|
-| Register file (`rtl/regs`) | APB4 slave with zero wait states, `PSTRB`, `PSLVERR`, ring registers, SCL engine enables that never hold two zeros, BP thresholds, watchdog limits, error-unit registers, W1C interrupt status and enables |
-| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks, occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, reorder buffers of 16 and 4 entries, two-step record writes, abort and drain |
+| Register file (`rtl/regs`) | APB4 slave with zero wait states, `PSTRB`, `PSLVERR`, ring registers, SCL engine enables that never hold two zeros, BP thresholds, BP list-mode amplitude, seed and gate, watchdog limits, error-unit registers, W1C interrupt status and enables |
+| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks (`BP_LIST` above 0 needs a list of four or more), occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, `BP_EXTRA` in records and the cache, reorder buffers of 16 and 4 entries, a normal-ring job slot so that a UCI job waiting for the encoder never holds high-priority jobs, two-step record writes, abort and drain |
 | DMA engine (`rtl/dma`) | AXI4 master, 8 reads in flight, bursts of at most 16 beats split at 4 KB, realignment, four read and two write clients, `SLVERR` and `DECERR` per request |
-| Scheduler (`rtl/bsched`) | 8 store slots, BP first for jobs with `BP_EN`, misses to the SCL queue of their ring, two SCL engines on the shared SCL queues (an idle engine first, then the earlier start, then SCL0), BP-off jobs committed at dispatch, table builds oldest first, commit-once priority with the 8-commit bound counted over both SCL engines, a watchdog per SCL engine with one retry on either engine, retry after an uncorrectable load, empty slots completed without a decode, results taken in turn, abort |
+| Scheduler (`rtl/bsched`) | 8 store slots, BP first for jobs with `BP_EN`, misses to the SCL queue of their ring, two SCL engines on the shared SCL queues (an idle engine first, then the earlier start, then SCL0), BP-off jobs committed at dispatch, SCL table builds first and oldest first, then BP builds, BP list-mode fields with a reload error resumed at its attempt, commit-once priority with the 8-commit bound counted over both SCL engines, a watchdog per SCL engine with one retry on either engine, retry after an uncorrectable load, empty slots completed without a decode, results taken in turn, abort |
 | Rate recovery (`rtl/ratercv`) | Puncturing, shortening and repetition, 6-bit saturating sums, linked combining, sub-block de-interleaving drain, count of nonzero received LLRs that marks a slot with fewer than K as empty |
 | Channel LLR store (`rtl/llr_store`) | 8 slots in a `fakeram_256x128`, SECDED (104, 96) per row, the drain and three loaders (BP, SCL0, SCL1) served round robin, injection of one or two bit flips |
-| Code construction (`rtl/codecon`) | Frozen set with rate-matching pre-freezing, DL input-bit interleaver, CRC columns, UCI tables to N = 1,024 with PC positions, tables for BP, SCL0, SCL1 and the UCI encoder with decode builds first |
-| BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration, termination classes, final CRC check, watchdog |
+| Code construction (`rtl/codecon`) | Frozen set with rate-matching pre-freezing, DL input-bit interleaver, CRC columns, UCI tables to N = 1,024 with PC positions, tables for BP, SCL0, SCL1 and the UCI encoder, SCL builds first, then BP, then UCI, with a UCI request aged by two BP or four SCL builds taken ahead of them, so it waits for at most seven builds |
+| BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration, termination classes, final CRC check, watchdog, list mode (up to three extra attempts on the reloaded slot with a seeded perturbation that leaves punctured and shortened positions alone, started only after an ending that the gate allows) |
 | SCL engines (`rtl/scl`, two instances) | List sizes 1 to 8, 64 PEs per path, pointer memory, Rate-0, Rate-1, repetition and SPC leaves, distributed-CRC dead marks (a killed path keeps its slot and its place in the sorts, so every CRC bit is a test, and the job ends when no path is alive), final CRC recheck, reported metric with the normalizations added back |
-| Sorter, CRC (`rtl/sorter`, `rtl/crc`) | 2-cycle 16-to-8 selection network; CRC24C, CRC11 and CRC6, per-path tracker, final check |
+| Sorter, CRC (`rtl/sorter`, `rtl/crc`) | 2-cycle 16-to-8 selection network; CRC24C, CRC11 and CRC6 with each remainder bit a flat XOR under masks picked by the beat length, per-path tracker with the dead marks, final check |
 | UCI encoder (`rtl/uci`) | CRC attach, segmentation with the filler bit, PC bits, polar transform to N = 1,024, sub-block interleaver, bit selection, triangular channel interleaver, 16-byte aligned output with strobes, watchdog |
 | Error unit (`rtl/err`) | Saturating counts of corrected and uncorrectable errors, CRC recheck mismatches and watchdog expiries of both SCL engines, first-error capture with the loading engine, injection into the store or the outcome cache |
 
@@ -81,19 +81,26 @@ runs `make ci`.
 
 ## Release
 
-This build is release 1.2 of the block. Release 1.1 added the false-report
-rules (a list capacity that every distributed-CRC kill lowers, a qualifying
-test for BP's CRC passes, and slots too empty to decode), and release 1.2 the
-second SCL engine for carrier aggregation. Every unit of the specification is
-built and runs at the top level, and the sign-off table below gives each
-check of the release and each target of the specification with its figure
-from this build and the make target that measured it. Targets are the
-specification's. This build replaces the list capacity of release 1.1 with
-dead marks: a path killed by a distributed-CRC check keeps its slot and
-competes in every sort by metric, only an alive path is chosen, and a job ends
-as not found when no path in the list is alive. With them the BLER target is
-met. The known issues at the end list what is missed or not done. None of
-them is a known data corruption or hang.
+This build is release 1.4 of the block. Release 1.1 added the false-report
+rules and release 1.2 the second SCL engine for carrier aggregation. Release
+1.3 replaces the list capacity of release 1.1 with dead marks: a path killed
+by a distributed-CRC check keeps its slot and competes in every sort by
+metric, only an alive path is chosen, and a job ends as not found when no
+path in the list is alive. With them the BLER target is met. It also bounds
+the wait of a UCI table build, keeps queued UCI jobs from holding
+high-priority candidates, and registers the SCL engine's `next_free`. Release
+1.4 adds the noise-aided BP list mode: a BP pass that misses is followed by
+up to `BP_LIST` (0 to 3) further BP attempts on the same slot with a seeded
+perturbation of the channel LLRs, each started only when the ending of the
+previous attempt passes a gate, before the job goes to SCL. The mode improves
+what BP alone decodes and does not shorten an occasion, so firmware sets it
+per job. Every unit of the specification is built and runs at the top level,
+and the sign-off table below gives each check of the release and each target
+of the specification with its figure from this build and the make target
+that measured it. Targets are the specification's. The known issues at the
+end list what is missed or not done, among them the list mode's target of
+30 % fewer DCIs handed to SCL. None of them is a known data corruption or
+hang.
 
 ## Results
 
