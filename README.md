@@ -354,15 +354,14 @@ hang.
   cannot show that a reset value is never read.
 - Line coverage includes three top-level runs (`top_random_s1`,
   `top_occasion`, `top_uci`); the other top-level runs are not built on the
-  coverage simulator. The seven unit runs of the scheduler (tag
-  `coverage_stop`) are left out of coverage: on the coverage simulator, with
-  random initial values, each stops at its first SCL1 jobs on the checker
-  property `a_scl_job_held` of lane 1, while the same runs pass on the
-  simulator and the three top-level coverage runs pass the same checker. The
-  cause was not found in this build; the scheduler's lines are counted from
-  the top-level runs only. The cover-point bins of an SCL job that ends with
-  two or more alive paths are excluded as rare, not unreachable: they need two
-  CRC-valid words alive at the end.
+  coverage simulator. The cover-point bins of an SCL job that ends with two
+  or more alive paths are excluded as rare, not unreachable: they need two
+  CRC-valid words alive at the end. The seven scheduler unit runs that
+  stopped on the coverage simulator are back in coverage: the simulator read
+  lane 0's stored copy for `$stable` of lane 1 inside a generate loop, and
+  the checker now holds its own copy of each lane. The command processor's
+  and the store's checkers use `$stable` and `$past` in generate loops too
+  and were not checked for the same fault.
 - Reduced builds: the SCL engine builds only with `TMG_LIST_MAX` of 2 or 8
   and `TMG_LOG2N_MAX_DEC` of 7 to 9, and the BP engine with `TMG_BP_PES`
   from N/4 to N/2 of the largest N; other sizes stop elaboration on a named
@@ -379,17 +378,6 @@ hang.
   load has no target. In the carrier-aggregation run BP, not SCL, is the
   bottleneck: SCL1 ran 30 of 94 SCL jobs, and all eight store slots were held
   for 83 to 85 % of the occasion.
-- The latency run under contention reaches the full contention of review
-  R24 (the other engine loading, a BP and a UCI build ahead) in 3 of 12
-  trials an engine. The top-level check of the engine choice judges only
-  commits with no other event within 3 cycles (11 of 61 in `top_scl2`), and a
-  commit within 2 cycles after an engine is disabled is not caught at the top
-  level; the scheduler's checker and unit tests check every commit.
-- Code construction serves decode builds before UCI builds, so a UCI table
-  request waits as long as decode requests keep arriving, and `WDOG_UCI`
-  counts during the wait. A false UCI watchdog expiry under carrier
-  aggregation was reasoned about, not measured; the reset limit is 65,536
-  cycles.
 - The list engine of an aborted SCL job runs on until the next job starts,
   which discards it; no result depends on it, and the sort checker leaves
   out a sort that ends in that start cycle.
@@ -435,10 +423,6 @@ hang.
   point. `make bp-list-short` misses it too (8.42, single pass 7.95). It stays
   on the known-issue list of `make ci`, which reports it as known when it
   misses only the SCL share or the iteration count.
-- The list mode's occasion and carrier-aggregation targets with `BP_LIST` = 3
-  on every candidate are top-level runs that were not part of the model work;
-  the model's operating points of `make bp-list` are found with the SCL of
-  this build and move with any change to SCL's decisions.
 - With the reset gate (`CONV` 1), a candidate that carries a DCI for another
   RNTI converges to a codeword whose CRC fails and takes all three extra
   attempts. In the occasion runs with `BP_LIST` = 3 the six candidates that
@@ -447,3 +431,31 @@ hang.
   (`make occasion`). The gate limit of 0.25 extra attempts is set for noise
   candidates only, so an occasion with many DCIs for other UEs spends up to
   four BP passes on each of them.
+- The top-level run `top_uci_wait_r30` (a known issue in its run file) never
+  reaches a UCI request aged by two BP builds: code construction takes a UCI
+  request in the first free cycle with no decode request waiting, and every
+  decode build needs its own pass through rate recovery. The order of review
+  R30 is checked by the code-construction and scheduler unit runs
+  (`codecon_uci`, `bsched_order`), and every SCL build's wait is checked in
+  `top_uci_wait`. The UCI wait of at most seven builds (720 cycles) holds for
+  any load, and the SCL aging that gives it can make an SCL job's tables wait
+  for one UCI build when one engine's SCL requests come less than 740 cycles
+  apart (SCL jobs far shorter than N = 512). That regime between 200 and 740
+  cycles was reasoned about and not reached by a test.
+- BP builds have no aging against SCL builds, so under a load of short SCL
+  jobs from both engines a BP build waits until the SCL requests pause. The
+  reorder buffers bound it: the candidates behind the waiting job stop being
+  fetched once the buffer of their ring is full.
+- A normal-ring job now waits in a one-entry slot, so the normal ring admits
+  at most one descriptor about every 4 cycles and each normal-ring job takes
+  one cycle more to reach its engine. No test measures the normal ring's
+  throughput. The checker property that no UCI job is offered without the
+  encoder's ready relies on that ready staying high until the encoder takes
+  the job, as `tmg_uci_enc` does.
+- The all-zero input rule of BP applies to the first attempt only, as the
+  specification states. A later attempt runs on an all-zero shifted input;
+  for PBCH that would decode the all-zero word, which passes the PBCH CRC. No
+  realistic input was found that reaches it (the empty-slot rule leaves at
+  least K nonzero LLRs, and the perturbation adds to them), so this is a
+  weakness found by reasoning, shown only with a constructed input in
+  `top_bp_list` `list_all_zero`.
