@@ -117,7 +117,7 @@ The checks and targets are given in the following table.
 | Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | 185 of 185 bins hit, 15 excluded with reasons (last full run) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (`make formal` alone, 651 s) | `make formal` |
 | Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 50 rows: 45 killed, m12, m41 and m53 proved equivalent, m11 and m22 waived | `make mutants-ci` |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | fails by 2.3 ps at the layout estimate (`rst_n` to the SCL table set's `next_free`), +17.9 ps between registers; 1,647,659 cells (known issues) | `make synth` |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,602 s, netlist of this build's `make synth`) | `make gate` |
@@ -125,7 +125,7 @@ The checks and targets are given in the following table.
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
 | Same, SCL unit run from the job offer | at most 1,200 cycles | 916 cycles | `make scl-latency` |
-| Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, worst of 12 trials an engine | at most 1,200 cycles | 951 cycles on SCL0, 951 on SCL1 | `make scl-latency` |
+| Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, the full contention of review R24 reached in each of 12 trials an engine | at most 1,200 cycles | 955 cycles on SCL0, 956 on SCL1 | `make scl-latency` |
 | 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 36,760 ungrouped, 27,465 with overlapping search spaces | `make occasion` |
 | Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,661 | `make occasion-ca` |
 | Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 43,866 ungrouped, 33,644 with overlapping search spaces | `make occasion` |
@@ -208,22 +208,28 @@ tasks ran past the task limit of then 900 s, which is now 1,800 s.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,647,659 cells and
-232,587.5 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
-`tools/README.rst`). Between registers at ideal clocks the worst slack is
-+17.9 ps (`u_uci_enc.u_place.stream_data_reg[2]` to the UCI CRC attach's
-`crc_reg[21]`), but the layout estimate of one path group is -2.3 ps, so
-`make synth` fails (see known issues). The synthesis reports give no
-hierarchy, so cells and area per unit are those of the unit layouts below.
-The five worst paths at the estimate are listed in the following table.
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,653,267 cells and
+234,048.3 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+`tools/README.rst`). It passes: the worst slack between registers at ideal
+clocks is +17.1 ps (`u_err.wdog_reg[2]` to `u_err.wdog_count_reg[8]`), and
+at the layout estimate +0.8 ps. The first synthesis of this build failed
+between registers by 101.6 ps on the CRC calculators of the final checks
+(beat length to remainder through the chunk chain), and the second, with the
+held remainder advanced by every length and a length-free beat path, by
+112.7 ps on the same calculators (remainder through the chained shift
+steps). The calculator now forms every remainder bit as one flat XOR of
+remainder and beat bits under constant masks that the beat length picks, and
+the third synthesis passes. The synthesis reports give no hierarchy, so cells
+and area per unit are those of the unit layouts below. The five worst paths
+at the estimate are listed in the following table.
 
 | Path | Slack at the estimate (ps) |
 |---|---|
-| `rst_n` to the SCL table set's `next_free` (synchronous reset input through the engine's port) | -2.3 |
-| `u_scl.u_final.u_check.payload_reg[0]` to `u_scl.u_final.u_check.u_calc.crc_reg[20]` (final CRC recheck) | +1.4 |
-| SCL leaf `negative_reg[8]` to the leaf's `hard[8]` output | +3.6 |
-| `u_scl.u_list.origin_reg[22]` to `u_scl.u_track.accumulator_reg[7][2]` (parity accumulator copy) | +5.8 |
-| SCL leaf `negative_reg[16]` to the leaf's `hard[16]` output | +6.1 |
+| `u_uci_enc.e_block_reg[1]` to `u_uci_enc.u_ilv.map_count_reg[5]` (channel interleaver row count) | +0.8 |
+| `rst_n` to `irq` (synchronous reset through the interrupt output) | +17.2 |
+| `u_uci_enc.e_block_reg[1]` to `u_uci_enc.u_ilv.map_count_reg[4]` | +25.0 |
+| `u_scl.u_tables.active_reg` to `u_scl.u_final.payload_reg[79]` (final selection) | +28.7 |
+| `u_scl.u_tables.active_reg` to `u_scl.u_final.parity_reg[8]` | +33.1 |
 
 ### Layout
 
@@ -315,17 +321,11 @@ hang.
   list capacity of release 1.2 saw none at a similar rate. The report is
   candidate 149 of the work item with seed 494855465: one path alive at the
   end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
-- `make synth` fails by 2.3 ps at the layout estimate of one path group, from
-  `rst_n` through the SCL table set's `next_free` port; between registers the
-  worst slack is +17.9 ps. Two attempts were made on this build: the first,
-  with both SCL engines, failed at -27.0 ps at the estimate and -4.1 ps
-  between registers on the CRC calculators of the final checks and the UCI
-  CRC attach; the second moved the calculator's start selection after its
-  largest chunk and registered the final check's beat count, which cleared
-  those paths and left the -2.3 ps above. A synthesis varies by 50 to 100 ps
-  between nearly equal RTL, and the 150 ps that the review asks at the
-  estimate is not reached. The routed unit layouts are the sign-off, and
-  every unit has positive setup and hold slack at both corners.
+- `make synth` passes with +0.8 ps at the layout estimate and +17.1 ps
+  between registers, short of the 150 ps margin that the review asked at
+  the estimate. A synthesis varies by 50 to 100 ps between nearly equal RTL.
+  The routed unit layouts are the sign-off, and every unit has positive
+  setup and hold slack at both corners.
 - The layout rows of `tmg_scl` and `tmg_cmd` were made before the CRC
   calculator change of this build, which sits inside them, and were not laid
   out again; the rows of `tmg_dma` and `tmg_cmd` are from release 1.0
