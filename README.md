@@ -126,10 +126,10 @@ The checks and targets are given in the following table.
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
 | Same, SCL unit run from the job offer | at most 1,200 cycles | 916 cycles | `make scl-latency` |
 | Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, the full contention of review R24 reached in each of 12 trials an engine | at most 1,200 cycles | 955 cycles on SCL0, 956 on SCL1 | `make scl-latency` |
-| 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 36,760 ungrouped, 27,465 with overlapping search spaces | `make occasion` |
-| Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,661 | `make occasion-ca` |
-| Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 43,866 ungrouped, 33,644 with overlapping search spaces | `make occasion` |
-| Same carrier-aggregation load with `BP_LIST` 3 on the first cell, worst of three seeds | at most 61,440 cycles | 49,340 | `make occasion-ca` |
+| 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 37,064 ungrouped, 27,620 with overlapping search spaces | `make occasion` |
+| Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,392 | `make occasion-ca` |
+| Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 45,103 ungrouped, 33,259 with overlapping search spaces | `make occasion` |
+| Same carrier-aggregation load with `BP_LIST` 3 on the first cell, worst of three seeds | at most 61,440 cycles | 48,539 | `make occasion-ca` |
 | BP share of transmitted DCIs resolved at the SCL BLER 1e-3 point, K = 64, E = 216 (-0.20 dB), mean iterations of those resolved | at least 80 %, at most 8 | 92.3 %, 4.91 | `make bp-target` |
 | Same, E = 864 (-6.62 dB) | at least 80 %, at most 8 | 82.1 %, 6.91 | `make bp-target` |
 | False reports of noise-only DCI candidates, K = 64, four RNTIs, L = 8, BP with the reset registers, E = 108, 216 and 864, two noise sources, 20,000 candidates each, TERM CRC and both: SCL's upper estimate a candidate | at most L R 2^-24 = 1.9e-6 | 1.907e-6 at every point | `make far` |
@@ -179,9 +179,9 @@ target.
 | Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.3 to 10.3 | `make far` |
 | Same, words whose CRC BP tested a candidate, TERM CRC / both | none | at most 0.105 / 0.003 | `make far` |
 | Same, SCL (word, RNTI) pairs at the final check a candidate, E = 216 and 864 (none reached it at E = 108) | none | 0.113 to 0.135 | `make far` |
-| Carrier-aggregation load, share of the occasion with all eight store slots held, seeds 1 to 3 | none | 82.9, 85.2 and 84.7 % | `make occasion-ca` |
-| Same load with SCL1 disabled | none | 51,610 cycles, slots full 91.1 % | `make occasion-ca` |
-| Same load with BP on for both cells | none | 76,472 cycles, slots full 91.6 % | `make occasion-ca` |
+| Carrier-aggregation load, share of the occasion with all eight store slots held, seeds 1 to 3 | none | 82.7, 85.4 and 85.1 % | `make occasion-ca` |
+| Same load with SCL1 disabled | none | 51,610 cycles, slots full 91.1 % (release 1.2, not run on this build) | `make occasion-ca` |
+| Same load with BP on for both cells | none | 76,472 cycles, slots full 91.6 % (release 1.2, not run on this build) | `make occasion-ca` |
 | More than 65,536 records, SEQ wraps | passes | passed on release 1.0 (66,236 records, 3,250 s), not run on this build | `make test-long` (`top_seq_wrap`) |
 
 ### Formal proofs
@@ -425,12 +425,13 @@ hang.
   misses only the SCL share or the iteration count.
 - With the reset gate (`CONV` 1), a candidate that carries a DCI for another
   RNTI converges to a codeword whose CRC fails and takes all three extra
-  attempts. In the occasion runs with `BP_LIST` = 3 the six candidates that
-  carry a DCI (two for the UE, four for other RNTIs) took 9 to 12 of the 10
-  to 13 extra attempts of an occasion, and the noise candidates 0 to 3
-  (`make occasion`). The gate limit of 0.25 extra attempts is set for noise
-  candidates only, so an occasion with many DCIs for other UEs spends up to
-  four BP passes on each of them.
+  attempts. In the single-cell occasion runs with `BP_LIST` = 3 on this
+  build, an occasion took 10 to 15 extra attempts, of which 0 to 6 fell on
+  its 26 or 42 noise candidates and the rest on the six candidates that
+  carry a DCI (two for the UE, four for other RNTIs) (`make occasion`). The
+  gate limit of 0.25 extra attempts is set for noise candidates only, so an
+  occasion with many DCIs for other UEs spends up to four BP passes on each
+  of them.
 - The top-level run `top_uci_wait_r30` (a known issue in its run file) never
   reaches a UCI request aged by two BP builds: code construction takes a UCI
   request in the first free cycle with no decode request waiting, and every
