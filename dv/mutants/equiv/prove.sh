@@ -3,8 +3,9 @@
 # prove.sh : equivalence proof of one mutant against its original file
 # ---------------------------------------------------------------------------
 # Usage: prove.sh ID. The mutant's row of table.csv gives the file, line, old
-# and new text. ID.eqy.in beside this script gives an eqy proof, or ID.sby.in
-# a SymbiYosys proof whose tasks read gold.v and gate.v.
+# and new text. ID.eqy.in beside this script gives an eqy proof, ID.sby.in
+# a SymbiYosys proof whose tasks read gold.v and gate.v, or ID.ys.in a proof
+# by the Yosys equivalence passes.
 set -euo pipefail
 id=$1
 here=$(cd "$(dirname "$0")" && pwd)
@@ -43,6 +44,20 @@ if [ -f "$here/$id.sby.in" ]; then
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$id.sby" | grep -c '^[a-z]')
   passed=$(grep -c "DONE (PASS, rc=0)" sby.log || true)
   [ "$tasks" -gt 0 ] && [ "$passed" -eq "$tasks" ] || { echo "$id: $passed of $tasks tasks passed" >&2; exit 1; }
+  echo "$id: equivalent"
+  exit 0
+fi
+
+# Yosys equivalence passes, for a mutant whose changed wire differs while
+# every register and output stays equal; ID.blacklist beside this script
+# names the wires left out of the matching
+if [ -f "$here/$id.ys.in" ]; then
+  sed -e "s#@ROOT@#$root#g" -e "s#@WORK@#$work#g" "$here/$id.ys.in" > "$work/$id.ys"
+  cp "$here/$id.blacklist" "$work/blacklist.txt"
+  cd "$work"
+  yosys -q -l yosys.log "$id.ys" > /dev/null 2>&1 || { tail -n 20 yosys.log >&2; exit 1; }
+  grep -q "Found 0 unproven" yosys.log || grep -q "Equivalence successfully proven" yosys.log || \
+    { echo "$id: equivalence not shown" >&2; exit 1; }
   echo "$id: equivalent"
   exit 0
 fi

@@ -345,13 +345,17 @@ hang.
 - The scheduler proof assumes fixed job sizes, engines that answer within 3
   cycles of an abort, BP within 6 cycles of its start and output stalls of at
   most 2 cycles; results of jobs that end outside an engine (read errors,
-  aborts while queued) have no proved bound. The completion-order proof takes
+  aborts while queued) have no proved bound. It ties BP's extra-attempt
+  count to 0, so `BP_EXTRA` through the scheduler is checked by simulation
+  only. The completion-order proof takes
   the admission step and the leader index from inside `tmg_cmd_admit`, holds
   the completion ring's set-up at 0, and leaves the scan's grouping and the
   cache's contents free, which simulation covers. Its shipped-size task took
-  200 to 700 s with the machine's load, against a 900 s task limit. Mutant
-  m41 was proved equivalent with SymbiYosys, not eqy or mcy, because eqy
-  cannot show that a reset value is never read.
+  200 to 700 s with the machine's load, against a 1,800 s task limit. Mutant
+  m64 was proved equivalent with the equivalence passes of Yosys
+  (`equiv_make`, `equiv_simple`, `equiv_induct`), not eqy or mcy: eqy split
+  the scheduler into 9,941 partitions, which would take hours, and its
+  partitioner crashed when asked to merge them.
 - Line coverage includes three top-level runs (`top_random_s1`,
   `top_occasion`, `top_uci`); the other top-level runs are not built on the
   coverage simulator. The cover-point bins of an SCL job that ends with two
