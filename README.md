@@ -245,22 +245,23 @@ module, laid out once. The UCI encoder has no size parameter and is laid out
 whole. The results are given in the following table (slack in ps, area
 without fill and tap cells). Each row was made by `make pnr PNR_TOP=<unit>`,
 one unit at a time, and no single `make pnr` of all eleven was run. The rows
-of the units that changed in this build were laid out with the synthesis at
-a late derate of 1.10; those of `tmg_dma` and `tmg_cmd` are from release
-1.0, at 1.05. The CRC calculator, which `tmg_bp`, `tmg_scl` and `tmg_cmd`
-hold, changed after the rows of `tmg_scl` and `tmg_cmd` were made (known
-issues); the `tmg_bp` and `tmg_uci_enc` rows were made after it.
+of `tmg_regs`, `tmg_bsched`, `tmg_codecon`, `tmg_cmd`, `tmg_bp`, `tmg_scl`
+and `tmg_uci_enc`, every unit that changed in this build (the CRC calculator
+sits inside the last four), were laid out on this build's RTL with the
+synthesis at a late derate of 1.10. The other rows are from release 1.2
+(`tmg_err`, `tmg_llr_store`, `tmg_ratercv`, at 1.10) and release 1.0
+(`tmg_dma`, at 1.05), whose RTL has not changed since.
 
 | Unit | Build | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router violations | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `tmg_regs` | whole | 2,560 | 292.6 | 480.34 | 23.16 | 539.06 | 21.56 | 0 | 0 | proved |
+| `tmg_regs` | whole | 2,713 | 314.3 | 487.30 | 23.73 | 542.00 | 21.51 | 0 | 0 | proved |
 | `tmg_err` | whole | 1,151 | 134.1 | 370.42 | 20.55 | 906.79 | 21.15 | 0 | 0 | proved |
 | `tmg_llr_store` | whole | 2,914 | 1,737.0 | 635.77 | 40.52 | 827.46 | 17.27 | 0 | 0 | proved |
 | `tmg_dma` | whole | 25,118 | 3,859.9 | 815.75 | 40.11 | 1,081.47 | 11.09 | 0 | 0 | proved |
 | `tmg_ratercv` | whole | 25,642 | 3,512.1 | 757.79 | 39.71 | 999.37 | 9.42 | 0 | 0 | proved |
 | `tmg_uci_enc` | whole | 82,825 | 11,202.4 | 420.65 | 46.21 | 993.22 | 15.75 | 0 | 0 | proved |
-| `tmg_bsched` | whole | 13,732 | 1,734.6 | 397.20 | 37.68 | 706.80 | 18.52 | 0 | 0 | proved |
-| `tmg_codecon` | whole | 28,825 | 3,544.2 | 527.63 | 46.56 | 909.83 | 14.72 | 0 | 0 | proved |
+| `tmg_bsched` | whole | 14,308 | 1,790.1 | 430.53 | 40.49 | 722.74 | 18.63 | 0 | 0 | proved |
+| `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
 | `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 43,423 | 7,523.5 | 222.78 | 49.79 | 679.16 | 10.45 | 0 | 0 | proved |
 | `tmg_bp` | 32 elements, N up to 128 | 130,790 | 18,262.9 | 240.97 | 34.08 | 925.95 | 8.38 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 182,684 | 23,091.0 | 399.06 | 49.67 | 919.90 | 13.32 | 0 | 0 | proved |
