@@ -116,11 +116,11 @@ The checks and targets are given in the following table.
 | Line and branch coverage, unit runs but the scheduler's (known issues) and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,113 of 5,132) and 98.8 % of branches (7,582 of 7,674) in the last full run, whose step failed on runs since fixed or left out (below) | `make coverage` |
 | Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | 185 of 185 bins hit, 15 excluded with reasons (last full run) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (`make formal` alone, 651 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 50 rows: 45 killed, m12, m41 and m53 proved equivalent, m11 and m22 waived | `make mutants-ci` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 60 rows: 54 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m68 after their lines changed or were drawn) | `make mutants-ci` |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
-| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,602 s, netlist of this build's `make synth`) | `make gate` |
+| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,356 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
