@@ -112,7 +112,7 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 94 runs with 531 tests, 532 model self-checks and 35 header checks; all pass (last full run below) | `make test` |
+| Test runs, register header test and model self-checks | all pass | 104 runs with 588 tests, 609 model self-checks and 38 header checks; all pass but the known-issue run `top_uci_wait_r30` (last full run below) | `make test` |
 | Line and branch coverage, unit runs but the scheduler's (known issues) and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,113 of 5,132) and 98.8 % of branches (7,582 of 7,674) in the last full run, whose step failed on runs since fixed or left out (below) | `make coverage` |
 | Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | 185 of 185 bins hit, 15 excluded with reasons (last full run) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (`make formal` alone, 651 s) | `make formal` |
