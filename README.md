@@ -263,7 +263,7 @@ synthesis at a late derate of 1.10. The other rows are from release 1.2
 | `tmg_bsched` | whole | 14,308 | 1,790.1 | 430.53 | 40.49 | 722.74 | 18.63 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
 | `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 43,423 | 7,523.5 | 222.78 | 49.79 | 679.16 | 10.45 | 0 | 0 | proved |
-| `tmg_bp` | 32 elements, N up to 128 | 130,790 | 18,262.9 | 240.97 | 34.08 | 925.95 | 8.38 | 0 | 0 | proved |
+| `tmg_bp` | 32 elements, N up to 128 | 142,254 | 19,687.5 | 527.63 | 38.68 | 906.16 | 10.56 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 182,684 | 23,091.0 | 399.06 | 49.67 | 919.90 | 13.32 | 0 | 0 | proved |
 
 The command processor at its full size was also laid out whole in release
