@@ -274,26 +274,25 @@ violation, proved equal to its RTL
 
 ### Last full run
 
-The last `.ci/run` on a clean clone of this build's RTL ran while a layout
-and the gate-level run shared the 8-core machine. Two changes came after it:
-the stimulus of the UCI test of shared code construction (decode requests
-with the gaps of the scheduler) and the formal task limit (900 s to
-1,800 s), and so did leaving the scheduler's unit runs out of coverage. Its
-figures are given below, and the CI run of this submission runs every step
-again.
+The last `.ci/run` on a clean clone of this build ran while three unit
+layouts, the gate-level run, occasion runs and an equivalence proof shared
+the 8-core machine, so its times are long. After it, mutant m64 was proved
+equivalent and marked so, m67 was marked killed (its run had been confirmed
+alone), and only the README changed otherwise. Its `make mutants-ci` and
+`make coverage` steps were still running when this build was submitted, so
+their figures are not given here, and the CI run of this submission runs
+every step again. The steps that finished are given below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 237 |
-| `make elab` | pass | 34 |
-| `make test`: 94 runs, 531 tests, 532 model self-checks, 35 header checks | 529 tests passed; `test_shared_code_construction` failed in `uci` and `uci_random_init` and passed in both (15 of 15 each) after its stimulus change | 993 |
-| `make bler-short`: gaps of 0.22 dB (E = 216) and 0.54 dB (E = 864) at 1,000 codewords a point | known issue | 115 |
-| `make bp-target-short` | pass | 41 |
-| `make far-short` | pass | 48 |
-| `make formal` | every task passed but `rob_order` `prove_shipped` and `bsched_jobs` `prove_slots3`, which ran past the 900 s limit; every task passed when run again alone (651 s) | 1,465 |
-| `make mutants-ci`: 50 rows, 45 killed, m12, m41 and m53 proved equivalent, m11 and m22 waived with the reasons in the table | pass | 1,970 |
-| `make coverage`: 99.6 % of lines and 98.8 % of branches over the runs that passed, 73 lines and 4 branches excluded with reasons; cover points 185 of 185 bins hit, 15 excluded with reasons | failed: the two `uci` runs (their stimulus changed after) and the seven scheduler unit runs stopped on the coverage simulator and were not merged; those seven are now left out of coverage (known issues) | 1,674 |
-| `make ci` | failed on the steps above | 2,963 |
+| `make lint` | pass | 647 |
+| `make elab` | pass | 12 |
+| `make test`: 104 runs, 588 tests, 609 model self-checks, 38 header checks | pass; `top_uci_wait_r30` failed as its known issue states | 1,653 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 521 |
+| `make bp-target-short` | pass | 140 |
+| `make bp-list-short` | known issue: the SCL share and the iteration count at E = 864 missed, every other target met | 468 |
+| `make far-short` | pass | 194 |
+| `make formal`: every task, the shipped-size completion-order proof in 1,632 s against its 1,800 s limit under this load | pass | 2,017 |
 
 ## Reference code
 
