@@ -113,9 +113,9 @@ The checks and targets are given in the following table.
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Test runs, register header test and model self-checks | all pass | 104 runs with 588 tests, 609 model self-checks and 38 header checks; all pass but the known-issue run `top_uci_wait_r30` (last full run below) | `make test` |
-| Line and branch coverage, unit runs but the scheduler's (known issues) and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,113 of 5,132) and 98.8 % of branches (7,582 of 7,674) in the last full run, whose step failed on runs since fixed or left out (below) | `make coverage` |
-| Cover points C1 to C28 and C40 to C42 over every top-level run of `make test` | every bin hit or excluded with a reason | 185 of 185 bins hit, 15 excluded with reasons (last full run) | `make coverage` |
-| Formal proofs (table below) | every task passes, none bounded | every task passes (`make formal` alone, 651 s) | `make formal` |
+| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build before submission (the last full run's step was still running); release 1.2 gave 99.6 % of lines and 98.8 % of branches without the scheduler's unit runs | `make coverage` |
+| Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
+| Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
 | Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 60 rows: 54 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m68 after their lines changed or were drawn) | `make mutants-ci` |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
