@@ -326,18 +326,14 @@ hang.
   the estimate. A synthesis varies by 50 to 100 ps between nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
-- The layout rows of `tmg_scl` and `tmg_cmd` were made before the CRC
-  calculator change of this build, which sits inside them, and were not laid
-  out again; the rows of `tmg_dma` and `tmg_cmd` are from release 1.0
-  at a late derate of 1.05. The calculator change was checked against the
-  old one by simulation over every control setting and 200,000 random
-  vectors, not by a proof. Hold slack at
-  BC is thin on `tmg_bp` (+8.38 ps), `tmg_ratercv` (+9.42 ps), `tmg_cmd`
-  (+10.45 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
-  the SDC, and `tmg_bp`'s setup slack at WC fell from +369.73 ps in release
-  1.0 to +134.90 and +240.97 ps in two layouts of this build, on an input
-  port path through hold buffers. No DRC beyond the router's own count was
-  run, as the kit has no sign-off deck.
+- Hold slack at BC is thin on `tmg_bp` (+10.56 ps), `tmg_ratercv`
+  (+9.42 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
+  the SDC. No DRC beyond the router's own count was run, as the kit has no
+  sign-off deck. The CRC calculator was rewritten twice for synthesis in this
+  build; each version was checked against the release's on every count,
+  polynomial and start setting over a basis of remainder and data bits
+  (which covers every input, because the update is affine), by simulation
+  and not by a proof.
 - The sorter's selection properties are proved at 4 lanes only. At its
   shipped 16 lanes the induction and a depth-4 bounded check ran past 10
   minutes without an answer, so at 16 lanes they are checked by the
