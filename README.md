@@ -266,7 +266,7 @@ not changed since.
 | `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
 | `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 44,697 | 7,727.3 | 135.50 | 50.16 | 641.64 | 11.52 | 0 | 0 | proved |
 | `tmg_bp` | 32 elements, N up to 128 | 142,254 | 19,687.5 | 527.63 | 38.68 | 906.16 | 10.56 | 0 | 0 | proved |
-| `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 182,684 | 23,091.0 | 399.06 | 49.67 | 919.90 | 13.32 | 0 | 0 | proved |
+| `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 173,088 | 22,555.1 | 411.55 | 47.83 | 919.40 | 13.79 | 0 | 0 | proved |
 
 The command processor at its full size was also laid out whole in release
 1.0 (96,209 cells after synthesis, 111,329 routed): setup +149.62 ps and hold
