@@ -332,7 +332,7 @@ hang.
   (+9.42 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
   the SDC. No DRC beyond the router's own count was run, as the kit has no
   sign-off deck. The UCI encoder was not laid out again after the CRC
-  calculator inside it was rewritten (its layout ran out of session time);
+  calculator inside it was rewritten (its layout did not finish in time);
   the whole-top synthesis of this build covers it. The CRC calculator was
   rewritten twice for synthesis in this build; each version was checked against the release's on every count,
   polynomial and start setting over a basis of remainder and data bits
