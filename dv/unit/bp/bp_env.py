@@ -170,6 +170,12 @@ def slot_job(rng, job_type, log2n, K, E, llr6, settings, rntis=(), name=""):
 # ---------------------------------------------------------------------------
 # Bench
 # ---------------------------------------------------------------------------
+# A job of four attempts of 63 iterations at N = 512 with their loads ends
+# well inside this many cycles after acceptance; a result that has not come by
+# then fails the test at once instead of holding it until its test's watchdog.
+JOB_CYCLE_LIMIT = 4 * 8000
+
+
 class BpBench:
     """Table writer, LLR store with loader 1, job, result and trace ports."""
 
@@ -378,6 +384,10 @@ class BpBench:
                 job.first_valid_cycle = self.cycle
             if dut.res_valid.value == 1 and dut.res_ready.value == 1:
                 break
+            if job.accept_cycle is not None and \
+                    self.cycle - job.accept_cycle > JOB_CYCLE_LIMIT:
+                raise AssertionError(f"{job.name}: no result {JOB_CYCLE_LIMIT} cycles "
+                                     f"after acceptance")
         job.result = {
             "status": to_int(dut.res_status),
             "found": to_int(dut.res_found),
