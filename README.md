@@ -245,12 +245,10 @@ module, laid out once. The UCI encoder has no size parameter and is laid out
 whole. The results are given in the following table (slack in ps, area
 without fill and tap cells). Each row was made by `make pnr PNR_TOP=<unit>`,
 one unit at a time, and no single `make pnr` of all eleven was run. The rows
-of `tmg_regs`, `tmg_bsched`, `tmg_codecon`, `tmg_cmd`, `tmg_bp` and
-`tmg_scl`, every unit that changed in this build but the UCI encoder, were
+of `tmg_regs`, `tmg_bsched`, `tmg_codecon`, `tmg_cmd`, `tmg_bp`,
+`tmg_scl` and `tmg_uci_enc`, every unit that changed in this build, were
 laid out on this build's RTL with the synthesis at a late derate of 1.10.
-The UCI encoder's RTL changed only in its CRC calculator, and its row is
-from release 1.2, before the calculator was rewritten in this build (known
-issues). The other rows are from release 1.2 (`tmg_err`, `tmg_llr_store`,
+The other rows are from release 1.2 (`tmg_err`, `tmg_llr_store`,
 `tmg_ratercv`, at 1.10) and release 1.0 (`tmg_dma`, at 1.05), whose RTL has
 not changed since.
 
@@ -261,7 +259,7 @@ not changed since.
 | `tmg_llr_store` | whole | 2,914 | 1,737.0 | 635.77 | 40.52 | 827.46 | 17.27 | 0 | 0 | proved |
 | `tmg_dma` | whole | 25,118 | 3,859.9 | 815.75 | 40.11 | 1,081.47 | 11.09 | 0 | 0 | proved |
 | `tmg_ratercv` | whole | 25,642 | 3,512.1 | 757.79 | 39.71 | 999.37 | 9.42 | 0 | 0 | proved |
-| `tmg_uci_enc` | whole | 82,825 | 11,202.4 | 420.65 | 46.21 | 993.22 | 15.75 | 0 | 0 | proved |
+| `tmg_uci_enc` | whole | 82,025 | 11,156.2 | 544.45 | 46.39 | 1,033.63 | 16.29 | 0 | 0 | proved |
 | `tmg_bsched` | whole | 14,308 | 1,790.1 | 430.53 | 40.49 | 722.74 | 18.63 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
 | `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 44,697 | 7,727.3 | 135.50 | 50.16 | 641.64 | 11.52 | 0 | 0 | proved |
@@ -331,9 +329,7 @@ hang.
 - Hold slack at BC is thin on `tmg_bp` (+10.56 ps), `tmg_ratercv`
   (+9.42 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
   the SDC. No DRC beyond the router's own count was run, as the kit has no
-  sign-off deck. The UCI encoder was not laid out again after the CRC
-  calculator inside it was rewritten (its layout did not finish in time);
-  the whole-top synthesis of this build covers it. The CRC calculator was
+  sign-off deck. The CRC calculator was
   rewritten twice for synthesis in this build; each version was checked against the release's on every count,
   polynomial and start setting over a basis of remainder and data bits
   (which covers every input, because the update is affine), by simulation
