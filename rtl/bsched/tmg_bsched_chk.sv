@@ -166,6 +166,15 @@ module tmg_bsched_chk (
   logic [        2:0] engine_res_valid;
   logic [        2:0] engine_res_ready;
   logic [        1:0] passed_by        [       0:2];
+  logic [        1:0] slot_list        [       0:7];
+  logic [        1:0] slot_attempt     [       0:7];
+  logic [        1:0] extra_expected   [0:1][0:15];
+  logic [        1:0] job_list;
+  logic [        1:0] res_extra;
+  logic [        1:0] bp_job_list;
+  logic [        1:0] bp_job_attempt;
+  logic               bp_res_found;
+  logic [        1:0] bp_res_extra;
 
   function automatic logic [2:0] index_of(input logic [7:0] one_hot);
     index_of = 3'd0;
@@ -198,6 +207,12 @@ module tmg_bsched_chk (
   assign res_engine = res_data[Q_ENGINE_LSB+:2];
   assign res_class = res_data[Q_BP_CLASS_LSB+:3];
   assign res_status = res_data[Q_STATUS_LSB+:8];
+  assign res_extra = res_data[Q_BP_EXTRA_LSB+:BP_LIST_W];
+  assign job_list = job_data[J_BP_LIST_LSB+:BP_LIST_W];
+  assign bp_job_attempt = bp_job_payload[0+:BP_LIST_W];
+  assign bp_job_list = bp_job_payload[BP_LIST_W+:BP_LIST_W];
+  assign bp_res_extra = bp_res_payload[PAYLOAD_W+:BP_LIST_W];
+  assign bp_res_found = bp_res_payload[PAYLOAD_W+BP_LIST_W+BP_CLASS_W+BP_ITER_W+2];
   assign commit_hp = (commit_choice & hp_mask) != 8'd0;
   assign bp_commit_hp = (bp_commit_choice & hp_mask) != 8'd0;
   assign head_slot = index_of(np_head);
@@ -230,6 +245,24 @@ module tmg_bsched_chk (
         slot_ring[slot]  <= job_ring;
         slot_rob[slot]   <= job_rob;
         slot_stamp[slot] <= stamp;
+        slot_list[slot]  <= job_list;
+      end
+    end
+  end
+
+  // List mode: a job's BP_EXTRA is 0 until BP resolves the job or misses, and
+  // then the count of that result. A slot's BP attempt is 0 until a BP store
+  // error, and then the attempt whose reload failed.
+  always_ff @(posedge clk) begin
+    if (job_fire) extra_expected[job_ring][job_rob] <= '0;
+    if (bp_res_fire && (((bp_res_status == ST_OK) && bp_res_found)
+                        || (bp_res_status == ST_NOT_FOUND)))
+      extra_expected[slot_ring[bp_slot]][slot_rob[bp_slot]] <= bp_res_extra;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (job_fire && alloc_one_hot[slot]) begin
+        slot_attempt[slot] <= '0;
+      end else if (bp_res_fire && (bp_res_status == ST_ERR_ECC) && (bp_slot == 3'(slot))) begin
+        slot_attempt[slot] <= bp_res_extra;
       end
     end
   end
@@ -563,6 +596,12 @@ module tmg_bsched_chk (
       res_valid && ((res_status == ST_ABORTED) || ((res_engine == ENG_BP) && (res_status != ST_OK)))
       |-> (res_data[Q_BP_EXTRA_LSB+:BP_LIST_W] == '0));
 
+  // BP_EXTRA carries the count of the job's own BP result, and 0 when aborted
+  a_result_bp_extra_kept :
+  assert property (@(posedge clk)
+      res_valid |-> (res_extra == ((res_status == ST_ABORTED) ? 2'd0
+                                                               : extra_expected[res_ring][res_rob])));
+
   a_result_watchdog_scl :
   assert property (@(posedge clk)
       res_valid && (res_status == ST_ERR_WATCHDOG)
@@ -610,6 +649,14 @@ module tmg_bsched_chk (
   a_bp_first_attempt :
   assert property (@(posedge clk)
       bp_job_fire && (starts[bp_job_slot] == 2'd1) |-> (bp_job_payload[BP_LIST_W-1:0] == '0));
+
+  // BP gets its job's BP_LIST, and resumes a retried pass at the attempt
+  // whose reload failed
+  a_bp_job_list :
+  assert property (@(posedge clk) bp_job_valid |-> (bp_job_list == slot_list[bp_job_slot]));
+
+  a_bp_attempt_resumed :
+  assert property (@(posedge clk) bp_job_valid |-> (bp_job_attempt == slot_attempt[bp_job_slot]));
 
   a_bp_discard_full :
   assert property (@(posedge clk) bp_next_discard_pulse |-> tables[TABLE_BP] && !bp_job_valid);

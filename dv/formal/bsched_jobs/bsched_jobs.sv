@@ -15,6 +15,7 @@ module bsched_jobs #(
     input logic        job_ring,
     input logic [ 3:0] job_rob,
     input logic        job_bp_en,
+    input logic [ 1:0] job_bp_list,
     input logic        res_ready,
     input logic        abort_hp,
     input logic        abort_np,
@@ -34,7 +35,8 @@ module bsched_jobs #(
     input logic        bp_next_free,
     input logic        bp_job_ready,
     input logic        bp_res_valid,
-    input logic [ 1:0] bp_res_code
+    input logic [ 1:0] bp_res_code,
+    input logic [ 1:0] bp_res_extra
 );
 
   `include "tmg_defs.vh"
@@ -81,6 +83,8 @@ module bsched_jobs #(
   logic                    bp_res_ready;
   logic [             7:0] bp_res_status;
   logic                    bp_abort_pulse;
+  logic [   BP_LIST_W-1:0] bp_job_list;
+  logic [   BP_LIST_W-1:0] bp_job_attempt;
 
   // Engine status codes that the engines return
   function automatic logic [7:0] status_of(logic [1:0] code);
@@ -102,6 +106,9 @@ module bsched_jobs #(
     job_data[J_TYPE_LSB+:4]        = JOB_DCI;
     job_data[J_LOG2N_LSB+:LOG2N_W] = 4'd9;
     job_data[J_BP_EN_LSB]          = job_bp_en;
+    job_data[J_BP_LIST_LSB+:BP_LIST_W] = job_bp_list;
+    // A list of 4, the smallest that the list mode allows
+    job_data[J_LIST_LSB+:LIST_LOG2_W] = LIST_LOG2_W'(BP_LIST_L_MIN);
   end
 
   tmg_bsched dut (
@@ -173,8 +180,8 @@ module bsched_jobs #(
       .bp_job_iter_cap       (),
       .bp_job_scale          (),
       .bp_job_e              (),
-      .bp_job_list           (),
-      .bp_job_attempt        (),
+      .bp_job_list           (bp_job_list),
+      .bp_job_attempt        (bp_job_attempt),
       .bp_res_valid          (bp_res_valid),
       .bp_res_ready          (bp_res_ready),
       .bp_res_status         (bp_res_status),
@@ -183,7 +190,7 @@ module bsched_jobs #(
       .bp_res_iters          (6'd1),
       .bp_res_class          (BPC_RESOLVED),
       .bp_res_payload        ('0),
-      .bp_res_extra          (2'd0),
+      .bp_res_extra          (bp_res_extra),
       .bp_abort_pulse        (bp_abort_pulse)
   );
 
@@ -213,6 +220,9 @@ module bsched_jobs #(
   logic                   bp_res_fire;
   logic                   res_ring;
   logic [ROB_W-1:0]       res_rob;
+  logic [      1:0]       res_engine;
+  logic [      7:0]       res_status;
+  logic [BP_LIST_W-1:0]   res_extra;
   logic [      1:0][15:0] outstanding;
   logic [SLOTS-1:0]       fetching;
   logic                   cc_open;
@@ -226,11 +236,13 @@ module bsched_jobs #(
   logic [AGE_W-1:0]       stall;
   logic                   job_valid_last;
   logic                   job_ready_last;
-  logic [      5:0]       job_last;
+  logic [      7:0]       job_last;
   logic [LANES-1:0]       scl_hold;
   logic [      3:0]       scl_code_last;
   logic                   bp_hold;
   logic [      1:0]       bp_code_last;
+  logic [      1:0]       bp_extra_last;
+  logic [ SLOT_W-1:0]     bp_slot;
 
   assign job_fire      = job_valid && job_ready;
   assign res_fire      = res_valid && res_ready;
@@ -242,15 +254,20 @@ module bsched_jobs #(
   assign bp_res_fire   = bp_res_valid && bp_res_ready;
   assign res_ring      = res_data[Q_RING_LSB];
   assign res_rob       = res_data[Q_ROB_LSB+:ROB_W];
+  assign res_engine    = res_data[Q_ENGINE_LSB+:2];
+  assign res_status    = res_data[Q_STATUS_LSB+:8];
+  assign res_extra     = res_data[Q_BP_EXTRA_LSB+:BP_LIST_W];
 
   always @(posedge clk) begin
     job_valid_last <= job_valid && !first;
     job_ready_last <= job_ready;
-    job_last       <= {job_bp_en, job_rob, job_ring};
+    job_last       <= {job_bp_list, job_bp_en, job_rob, job_ring};
     scl_hold       <= scl_res_valid & ~scl_res_ready & {LANES{!first}};
     scl_code_last  <= scl_res_code;
     bp_hold        <= bp_res_valid && !bp_res_ready && !first;
     bp_code_last   <= bp_res_code;
+    bp_extra_last  <= bp_res_extra;
+    if (bp_job_fire) bp_slot <= bp_job_slot;
     if (!rst_n) begin
       outstanding    <= '0;
       fetching       <= '0;
@@ -312,12 +329,13 @@ module bsched_jobs #(
   // took, holds its result until taken, answers within ABORT_REPLY cycles of
   // an abort pulse, and BP within BP_REPLY cycles of the start (its own
   // watchdog). The output is stalled for at most STALL_MAX cycles in a row.
-  // The SCL enables are free in every cycle, two zeros included.
+  // The SCL enables are free in every cycle, two zeros included. BP_LIST is
+  // free, and BP's extra count at most its job's BP_LIST (below).
   always @* begin
     if (!first && rst_n) begin
       if (job_valid_last && !job_ready_last) begin
         assume (job_valid);
-        assume ({job_bp_en, job_rob, job_ring} == job_last);
+        assume ({job_bp_list, job_bp_en, job_rob, job_ring} == job_last);
       end
       if (job_valid) begin
         assume (!outstanding[job_ring][job_rob] ||
@@ -336,7 +354,8 @@ module bsched_jobs #(
           assume (scl_res_valid[lane]);
       end
       if (bp_res_valid) assume (bp_busy && !bp_job_fire);
-      if (bp_hold) assume (bp_res_valid && bp_res_code == bp_code_last);
+      if (bp_hold)
+        assume (bp_res_valid && bp_res_code == bp_code_last && bp_res_extra == bp_extra_last);
       if (bp_busy && bp_age >= AGE_W'(BP_REPLY)) assume (bp_res_valid);
       if (stall >= AGE_W'(STALL_MAX)) assume (res_ready);
     end
@@ -366,6 +385,7 @@ module bsched_jobs #(
   logic [SLOTS-1:0]            owned;
   logic [SLOTS-1:0]            slot_ring;
   logic [SLOTS-1:0][ROB_W-1:0] slot_rob;
+  logic [SLOTS-1:0][BP_LIST_W-1:0] slot_list;
   logic [SLOTS-1:0]            alloc_one_hot;
   logic [SLOTS-1:0]            release_mask;
 
@@ -382,8 +402,15 @@ module bsched_jobs #(
       if (job_fire && alloc_one_hot[slot]) begin
         slot_ring[slot] <= job_ring;
         slot_rob[slot]  <= job_rob;
+        slot_list[slot] <= job_bp_list;
       end
     end
+  end
+
+  // BP reports at most the extra attempts that its job allows. The count is
+  // otherwise free, also below the attempt that the pass started at.
+  always @* begin
+    if (!first && rst_n && bp_res_valid) assume (bp_res_extra <= slot_list[bp_slot]);
   end
 
   // ===========================================================================
@@ -521,6 +548,42 @@ module bsched_jobs #(
                   (!res_valid || res_ready)) || engine_res_ready[lane]);
         a_res_turn : assert (!engine_res_valid[lane] || passed_by[lane] <= 2'd2);
       end
+    end
+  end
+
+  // ===========================================================================
+  // List mode
+  // ===========================================================================
+  // A job's BP_EXTRA is 0 until BP resolves the job or misses, and then the
+  // count of that result. A slot's BP attempt is 0 until a BP store error,
+  // and then the attempt whose reload failed. A store error that ends the
+  // job changes it too, but the job is not offered again.
+  logic [1:0][15:0][BP_LIST_W-1:0] extra_expected;
+  logic [   SLOTS-1:0][BP_LIST_W-1:0] slot_attempt;
+
+  always @(posedge clk) begin
+    if (job_fire) extra_expected[job_ring][job_rob] <= '0;
+    if (bp_res_fire && (bp_res_status == ST_OK || bp_res_status == ST_NOT_FOUND))
+      extra_expected[slot_ring[bp_slot]][slot_rob[bp_slot]] <= bp_res_extra;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (job_fire && alloc_one_hot[slot]) slot_attempt[slot] <= '0;
+      else if (bp_res_fire && bp_res_status == ST_ERR_ECC && bp_slot == SLOT_W'(slot))
+        slot_attempt[slot] <= bp_res_extra;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !first) begin
+      // BP_EXTRA carries the count of the job's own BP result, and 0 when
+      // aborted
+      a_result_bp_extra_kept :
+      assert (!res_valid ||
+              res_extra == ((res_status == ST_ABORTED) ? '0 : extra_expected[res_ring][res_rob]));
+
+      // BP gets its job's BP_LIST, and resumes a retried pass at the attempt
+      // whose reload failed
+      a_bp_job_list : assert (!bp_job_valid || bp_job_list == slot_list[bp_job_slot]);
+      a_bp_attempt_resumed : assert (!bp_job_valid || bp_job_attempt == slot_attempt[bp_job_slot]);
     end
   end
 
@@ -697,6 +760,10 @@ module bsched_jobs #(
       s_output_outstanding : assert (!res_valid || outstanding[res_ring][res_rob]);
       s_scl_run : assert (scl_busy == run_valid_of[1:0]);
       s_bp_run : assert (bp_busy == run_valid_of[2]);
+      s_bp_slot : assert (!bp_busy || bp_slot == run_slot_of[2]);
+      s_bp_to_bp :
+      assert ((!commit_valid_of[2] || dut.to_bp_reg[commit_slot_of[2]]) &&
+              (!run_valid_of[2] || dut.to_bp_reg[run_slot_of[2]]));
       s_committed : assert (committed == commit_valid_of[1:0]);
       s_guard :
       assert (guard == {dut.g_scl[1].u_engine.swap_guard_reg, dut.g_scl[0].u_engine.swap_guard_reg});
@@ -736,6 +803,14 @@ module bsched_jobs #(
       if (rst_n && !first && owned[slot]) begin
         s_slot_id :
         assert (dut.ring_reg[slot] == slot_ring[slot] && dut.rob_reg[slot] == slot_rob[slot]);
+        s_slot_list : assert (dut.bp_list_reg[slot] == slot_list[slot]);
+      end
+      if (rst_n && !first && owned[slot] && !dut.sent_reg[slot]) begin
+        s_slot_attempt : assert (dut.attempt_reg[slot] == slot_attempt[slot]);
+        s_slot_extra :
+        assert (dut.bp_extra_reg[slot] == extra_expected[slot_ring[slot]][slot_rob[slot]]);
+        s_slot_extra_before_miss :
+        assert (!dut.to_bp_reg[slot] || extra_expected[slot_ring[slot]][slot_rob[slot]] == '0);
       end
     end
   end
@@ -743,12 +818,6 @@ module bsched_jobs #(
   // ===========================================================================
   // Reachability
   // ===========================================================================
-  logic [1:0] res_engine;
-  logic [7:0] res_status;
-
-  assign res_engine = res_data[Q_ENGINE_LSB+:2];
-  assign res_status = res_data[Q_STATUS_LSB+:8];
-
   always @(posedge clk) begin
     if (rst_n && !first) begin
       c_bp_result : cover (res_fire && res_engine == ENG_BP && res_status == ST_OK);
@@ -761,6 +830,10 @@ module bsched_jobs #(
       c_abort_queued : cover (res_fire && res_engine == ENG_NONE && res_status == ST_ABORTED);
       c_watchdog : cover (res_fire && res_status == ST_ERR_WATCHDOG);
       c_full : cover (!job_ready && outstanding[0] != '0 && outstanding[1] != '0);
+      c_bp_extra : cover (res_fire && res_engine == ENG_BP && res_status == ST_OK && res_extra != '0);
+      c_scl_extra :
+      cover (res_fire && res_engine != ENG_BP && res_status == ST_OK && res_extra != '0);
+      c_bp_resumed : cover (bp_job_fire && bp_job_attempt != '0);
     end
   end
 
