@@ -35,7 +35,7 @@ is `sw/tmg_regs.h`.
 
 ## Features
 
-Every unit of the plan is built and runs at the top level. The units are
+Every unit of the specification is built and runs at the top level. The units are
 listed below.
 
 | Unit | What works |
@@ -70,8 +70,8 @@ mutant of the table), `make bler-short`, `make bp-target-short`,
 branch coverage of the unit runs and three top-level runs, and the cover points of
 the top-level runs of `make test`). The steps run side by side where they can, and
 mutants and coverage start after the test runs. `make bp-list-short` is on the
-known-issue list of `make ci`: it runs and prints its figures, and a miss of the list
-mode's share of DCIs handed to SCL, which the known issues list, is reported as known
+known-issue list of `make ci`: it runs and prints its figures, and a miss of only the list
+mode's share of DCIs handed to SCL or its iteration count, which the known issues list, is reported as known
 instead of failing the run; any other failure of it fails the run. Each step's log and wall time are kept
 in `build/ci/`. `make test-long` runs the runs tagged `long`, and `make help`
 lists the other targets. The simulator, synthesis, layout and equivalence
@@ -116,9 +116,9 @@ The checks and targets are given in the following table.
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build before submission (the last full run's step was still running); release 1.2 gave 99.6 % of lines and 98.8 % of branches without the scheduler's unit runs | `make coverage` |
 | Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 60 rows: 54 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m68 after their lines changed or were drawn) | `make mutants-ci` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 60 rows: 54 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m68 after their lines changed or were drawn) | `make mutants-ci` (the table's statuses by `make mutants`) |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
-| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass | `make pnr` |
+| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,356 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
@@ -140,14 +140,15 @@ The checks and targets are given in the following table.
 | Same, mean BP iterations of a resolved DCI over every attempt, E = 216 and 864 | at most 8 | 6.48 and 8.55 (single pass 5.84 and 8.06), missed at E = 864 (known issues) | `make bp-list` |
 | Same, mean extra attempts of a noise-only candidate, E = 108, 216 and 864, 20,000 each | at most 0.25 | 0.142, 0.005 and 0.000 | `make bp-list` |
 | False reports with the BP list mode (`BP_LIST` = 3, reset registers) and SCL with L = 4 and L = 8, same candidates as above: BP's upper estimate a candidate | at most L R 2^-27 (1.2e-7 at L = 4) | at most 4.4e-8 (E = 108, uniform bytes, 0.63 extra attempts), 9.4e-9 for AWGN | `make far` |
-| Same, false reports seen | none | 0 of 120,000 with each termination mode at L = 4 and at L = 8 | `make far` |
+| Same, false reports seen | none | BP: 0 of 120,000 with each termination mode at L = 4 and at L = 8; SCL: the AWGN candidate at E = 864 that the single pass also reports, missed (known issues) | `make far` |
 
 The BLER, BP and false-report figures were measured on the bit-exact model
 with the rules of this build. SCL's BLER 1e-3 point moved down by 0.66 dB at
-E = 216 and 1.05 dB at E = 864 with the dead marks, and the BP target was
-measured again there. The noise of the false-report run is set at those
-points, and at E = 108 at +3.80 dB, which a sweep of the model outside the
-make targets gave (30,000 codewords a point).
+E = 216 and 1.05 dB at E = 864 with the dead marks (`make bp-target`, against
+release 1.2's points), and the BP target was measured again there. The noise
+of the false-report run is set at those points, and at E = 108 at +3.80 dB,
+the SCL BLER 1e-3 point of a model sweep of 30,000 codewords a point that no
+make target runs.
 
 The false-report estimate runs the same decoders that report and counts each
 CRC bit once. BP's estimate is the number of distinct words whose CRC BP
@@ -196,14 +197,11 @@ simulation, except the engine release bound of the scheduler.
 | Completion order at the reorder buffers, the high-priority admission and the completion writer, with the fetch, checks, scan and cache as free inputs: consecutive sequence numbers per ring, one record per dispatched entry once its outcome is in, each record with its own entry's tag, status and fields (result, ABORTED, check status, a follower's copied outcome, member filter), phase write after the body | reorder buffers 2 + 2, 4 + 2 and the shipped 16 + 4 | k-induction, depth 2; covers reach follower, aborted, filtered and out-of-order records | proved |
 | Sorter: first stage and output valid | 16 lanes, 10-bit metrics | k-induction, depth 1 | proved |
 | Sorter keeps the L smallest valid lanes by (metric, lane), in order | 4 lanes, 10-bit metrics, L up to 8 | k-induction, depth 1 | proved |
-| Scheduler with BP and two SCL engines: one result per job, nothing lost, a slot released only after its result, each engine's watchdog exactly at its limit, each engine released within its bound, results taken in turn, the engine choice rule with `SCL_EN` free | 2 slots and 3 slots | k-induction | proved |
+| Scheduler with BP and two SCL engines: one result per job, nothing lost, a slot released only after its result, each engine's watchdog exactly at its limit, each engine released within its bound, results taken in turn, the engine choice rule with `SCL_EN` free, a record's `BP_EXTRA` equal to that of the BP result that resolved or missed its job, BP offered its job's `BP_LIST` and a retried pass resumed at the attempt whose reload failed | 2 slots and 3 slots | k-induction, depth 16 | proved |
 
 The bounded check of the whole command processor from descriptor memory
 (`cmd_order`, rings of 4, depth 28) is kept, run by name only, and is not a
-proof. `make formal` ran every task of this build in 651 s with 3 jobs,
-beside the mutant and coverage steps of another run. In the last full run,
-which shared the machine with a layout and a gate-level run, the two longest
-tasks ran past the task limit of then 900 s, which is now 1,800 s.
+proof. The time of `make formal` is given with the last full run below.
 
 ### Synthesis
 
@@ -323,7 +321,8 @@ hang.
   end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
 - `make synth` passes with +0.8 ps at the layout estimate and +17.1 ps
   between registers, short of the 150 ps margin that the review asked at
-  the estimate. A synthesis varies by 50 to 100 ps between nearly equal RTL.
+  the estimate. The three syntheses of this build (`make synth`) differed by 50 to 100 ps
+  on nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
 - Hold slack at BC is thin on `tmg_bp` (+10.56 ps), `tmg_ratercv`
@@ -341,13 +340,13 @@ hang.
 - The scheduler proof assumes fixed job sizes, engines that answer within 3
   cycles of an abort, BP within 6 cycles of its start and output stalls of at
   most 2 cycles; results of jobs that end outside an engine (read errors,
-  aborts while queued) have no proved bound. It ties BP's extra-attempt
-  count to 0, so `BP_EXTRA` through the scheduler is checked by simulation
-  only. The completion-order proof takes
+  aborts while queued) have no proved bound. Its list-mode properties leave
+  `BP_LIST` and BP's extra count free, but hold every job's list size at
+  L = 4 and BP's found flag, class, iteration count and payload constant. The completion-order proof takes
   the admission step and the leader index from inside `tmg_cmd_admit`, holds
   the completion ring's set-up at 0, and leaves the scan's grouping and the
   cache's contents free, which simulation covers. Its shipped-size task took
-  200 to 700 s with the machine's load, against a 1,800 s task limit. Mutant
+  200 to 1,632 s with the machine's load, against a 1,800 s task limit. Mutant
   m64 was proved equivalent with the equivalence passes of Yosys
   (`equiv_make`, `equiv_simple`, `equiv_induct`), not eqy or mcy: eqy split
   the scheduler into 9,941 partitions, which would take hours, and its
@@ -371,19 +370,21 @@ hang.
 - Gate level: `make gate` runs the synthesized top from x at about one cycle
   a second, so it runs a short decode and not `top_decode`. It has no timing
   (zero delay) and no bound checkers.
-- Candidates of noise alone end through the no-progress rule after 9.4 to
-  10.3 BP iterations, where the plan assumed about 6. With BP on for both
-  cells the carrier-aggregation load takes 76,472 cycles, above the 61,440
+- Candidates of noise alone end through the no-progress rule after 9.3 to
+  10.3 BP iterations (`make far`), where the latency budget of the
+  specification assumed about 6. With BP on for both cells the
+  carrier-aggregation load took 76,472 cycles in release 1.2, above the 61,440
   that the target asks of the load with BP off for the second cell; that
   load has no target. In the carrier-aggregation run BP, not SCL, is the
-  bottleneck: SCL1 ran 30 of 94 SCL jobs, and all eight store slots were held
-  for 83 to 85 % of the occasion.
+  bottleneck: all eight store slots were held for 82.7 to 85.4 % of the
+  occasion (`make occasion-ca`).
 - The list engine of an aborted SCL job runs on until the next job starts,
   which discards it; no result depends on it, and the sort checker leaves
   out a sort that ends in that start cycle.
 - The UCI encoder forms fewer than 16 coded bits a cycle in the last columns
   of the triangular interleaver (22.6 on average over a block), and after an
-  abort it waits for an open table build, up to about 85 cycles.
+  abort it waits for an open table build, up to about 85 cycles. Both figures
+  were worked out from the design and are not measured by a test.
 - High-priority admission takes about 5 cycles a descriptor, and its queue
   would drop a push in the first cycle after reset; only the fetch latency
   keeps a dispatch from arriving that early. The drain of an aborted ring can
