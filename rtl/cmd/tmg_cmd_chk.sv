@@ -93,6 +93,9 @@ module tmg_cmd_chk #(
   // ===========================================================================
   // Stream handshakes
   // ===========================================================================
+  // $stable in this loop takes part-selects of the ports only. The
+  // coverage simulator keeps one stored copy for a signal declared inside a
+  // generate loop and gives every ring the copy of ring 0.
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     a_desc_req_hold :
     assert property (@(posedge clk) disable iff (!chk_armed)

@@ -111,6 +111,9 @@ module tmg_llr_store_chk #(
   // ===========================================================================
   // Loader responses
   // ===========================================================================
+  // $stable and $past in this loop take part-selects of the ports only. The
+  // coverage simulator keeps one stored copy for a signal declared inside a
+  // generate loop and gives every loader the copy of loader 0.
   for (genvar loader = 0; loader < LOADERS; loader++) begin : g_loader
     a_request_hold :
     assert property (disable iff (!checking)

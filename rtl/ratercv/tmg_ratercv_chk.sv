@@ -128,6 +128,9 @@ module tmg_ratercv_chk (
     return lanes;
   endfunction
 
+  // $past in this loop reads module signals with the bank as a constant, never
+  // a signal of the loop, which the coverage simulator would share between
+  // banks.
   for (genvar bank = 0; bank < 16; bank++) begin : g_bank
     a_one_lane_per_bank :
     assert property (disable iff (!checking) in_valid_reg |-> $countones(
