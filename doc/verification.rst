@@ -18,6 +18,22 @@ The testbench is cocotb 2.1 with pyuvm, cocotbext-apb, cocotbext-axi and cocotb-
 Bound SystemVerilog checkers carry the handshake, FIFO and ordering rules in every
 simulation. Every test has a cycle watchdog and runs on a fixed seed.
 
+The coverage simulator keeps one stored value for a signal declared inside a generate loop
+when that signal is the argument of ``$stable``, ``$past``, ``$rose``, ``$fell`` or
+``$changed`` or the antecedent of ``|=>``, and every iteration then reads the value of
+iteration 0. Every use of these functions inside a generate loop of the checkers outside the
+scheduler was audited. The command processor (descriptor request and response holds of
+both rings), the channel LLR store (loader request hold and response timing) and rate
+recovery (bank writes) sample only part-selects of ports and module signals indexed by the
+loop variable, which the coverage simulator evaluates per iteration. A two-lane case run on
+both simulators showed this, and copies of the three checkers rewritten to sample a signal
+of the loop failed their unit runs at iteration 1 on the coverage build alone. The unit runs
+of the three units (``front_cmd``, ``front_cmd_occ``, ``front_cmd_occ_init``,
+``front_cmd_uci``, ``llr_store``, ``llr_store_init``, ``ratercv``, ``ratercv_init``) pass on
+both builds, so no checker needed a change. A new check inside a generate loop must sample
+indexed module signals or compare with a registered copy of its own, as the scheduler's
+lanes and the DMA engine's clients do.
+
 2. Test plan
 ============
 
