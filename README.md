@@ -358,9 +358,13 @@ hang.
   CRC-valid words alive at the end. The seven scheduler unit runs that
   stopped on the coverage simulator are back in coverage: the simulator read
   lane 0's stored copy for `$stable` of lane 1 inside a generate loop, and
-  the checker now holds its own copy of each lane. The command processor's
-  and the store's checkers use `$stable` and `$past` in generate loops too
-  and were not checked for the same fault.
+  the checker now holds its own copy of each lane. The fault hits every
+  sampled-value function and the antecedent of `|=>` on a signal declared
+  inside a generate loop. The other checkers' uses inside generate loops
+  (command processor, channel LLR store, rate recovery) sample only indexed
+  module signals, which that simulator evaluates per lane; their unit runs
+  pass on both simulators (`doc/verification.rst`, section 1). Other
+  temporal forms on such signals were not tried.
 - Reduced builds: the SCL engine builds only with `TMG_LIST_MAX` of 2 or 8
   and `TMG_LOG2N_MAX_DEC` of 7 to 9, and the BP engine with `TMG_BP_PES`
   from N/4 to N/2 of the largest N; other sizes stop elaboration on a named
