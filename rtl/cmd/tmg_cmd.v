@@ -430,7 +430,9 @@ module tmg_cmd (
   // A job already offered to the scheduler stays offered, and its result is
   // dropped in favour of ABORTED. High-priority descriptors always enter
   // their reorder buffer and are sent later by the admission, in ring order,
-  // so scan reads behind them on the read client always drain.
+  // so scan reads behind them on the read client always drain. The
+  // admission's queue has room for every reserved entry and refuses only in
+  // the first cycle after reset, before any descriptor can reach the checks.
   // A normal-ring job waits in its own slot. A UCI job leaves it only while
   // the encoder is idle, so it never holds the job bus against the admission.
   reg  [     JOB_W-1:0] np_job_data_reg;
@@ -445,13 +447,15 @@ module tmg_cmd (
   wire                  bus_job_uci;
   wire                  np_offer;
   wire                  np_send;
+  wire                  admit_dispatch_ready;
   wire                  admit_send_valid;
   wire                  admit_send_ready;
   wire [     JOB_W-1:0] admit_send_data;
 
   assign dispatch_local = !checked_job || ring_aborting[checked_ring];
   assign job_free = !job_valid_reg || job_ready;
-  assign checked_ready = (checked_ring == RING_HP) || dispatch_local || !np_job_valid_reg;
+  assign checked_ready = (checked_ring == RING_HP) ? admit_dispatch_ready :
+      (dispatch_local || !np_job_valid_reg);
   assign dispatch = checked_valid && checked_ready;
   assign dispatch_status = (checked_job && ring_aborting[checked_ring]) ? ST_ABORTED :
       checked_status;
@@ -656,6 +660,7 @@ module tmg_cmd (
       .dispatch_entry     (checked_entry),
       .dispatch_job       (!dispatch_local),
       .dispatch_job_data  (checked_job_data),
+      .dispatch_ready     (admit_dispatch_ready),
       .start_taken        (admit_start_taken),
       .scan_start_valid   (scan_start_valid),
       .scan_start_index   (scan_start_index),

@@ -13,6 +13,7 @@ module tmg_cmd_admit (
     dispatch_entry,
     dispatch_job,
     dispatch_job_data,
+    dispatch_ready,
     start_taken,
     scan_start_valid,
     scan_start_index,
@@ -139,6 +140,7 @@ module tmg_cmd_admit (
   input wire [ROB_W-1:0] dispatch_entry;
   input wire dispatch_job;
   input wire [JOB_W-1:0] dispatch_job_data;
+  output wire dispatch_ready;
   output wire start_taken;
 
   // Occasion scan
@@ -217,6 +219,7 @@ module tmg_cmd_admit (
   // ===========================================================================
   // Dispatched descriptors, in ring order
   // ===========================================================================
+  wire                       item_ready;
   wire                       item_valid;
   wire                       item_take;
   wire [         ITEM_W-1:0] item;
@@ -225,11 +228,12 @@ module tmg_cmd_admit (
   wire                       item_occ_start;
   wire [          OCC_W-1:0] item_occ_count;
   wire [     RING_IDX_W-1:0] item_index;
-  wire                       unused_item_ready;
   wire [$clog2(DEPTH+1)-1:0] unused_item_level;
   wire                       unused_dispatch;
 
-  // Every reserved entry has room here, so a dispatch is never refused
+  // Every reserved entry has room here, but the queue takes no push in the
+  // first cycle after reset, so the checks hold a descriptor on
+  // dispatch_ready instead of losing it.
   tmg_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(DEPTH)
@@ -237,7 +241,7 @@ module tmg_cmd_admit (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(dispatch),
-      .s_ready(unused_item_ready),
+      .s_ready(item_ready),
       .s_data({
         dispatch_entry[ENTRY_W-1:0],
         dispatch_job,
@@ -254,6 +258,7 @@ module tmg_cmd_admit (
   );
 
   assign {item_entry, item_job, item_occ_start, item_occ_count, item_index} = item;
+  assign dispatch_ready = item_ready;
   assign unused_dispatch = ^{dispatch_entry, dispatch_job_data[J_ROB_LSB-1:0],
                              dispatch_job_data[J_ROB_LSB+:ROB_W],
                              dispatch_job_data[J_OUT_ADDR_LSB+:ADDR_W]};

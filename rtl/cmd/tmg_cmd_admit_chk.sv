@@ -131,4 +131,29 @@ module tmg_cmd_admit_chk #(
   a_lookup_answered :
   assert property (cache_rd_done_pulse |-> reads_open_reg);
 
+  // ===========================================================================
+  // Admission queue
+  // ===========================================================================
+  // The queue holds every dispatched entry until its admission and takes no
+  // push in reset or in the first cycle after it. A dispatch outside those
+  // bounds would be lost, because the entry would never be admitted.
+  logic             queue_open_reg;
+  logic [ENTRY_W:0] queued_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_open_reg <= 1'b0;
+      queued_reg     <= '0;
+    end else begin
+      queue_open_reg <= 1'b1;
+      queued_reg     <= queued_reg + (ENTRY_W + 1)'(dispatch) - (ENTRY_W + 1)'(admit);
+    end
+  end
+
+  a_dispatch_taken :
+  assert property (dispatch |-> queue_open_reg && queued_reg < (ENTRY_W + 1)'(DEPTH));
+
+  a_admit_queued :
+  assert property (admit |-> queued_reg != '0);
+
 endmodule

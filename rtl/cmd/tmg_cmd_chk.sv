@@ -700,4 +700,10 @@ module tmg_cmd_chk #(
       desc_rd_req_valid[1]
   ) |-> !desc_rd_req_valid[1]);
 
+  // A high-priority descriptor never waits at the end of the checks either,
+  // because the admission's queue has room for every reserved entry
+  a_check_hp_no_wait :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && check_valid && !dispatch_ring |-> check_ready);
+
 endmodule

@@ -71,9 +71,9 @@ def expected_send(job):
 # Drivers
 # ===========================================================================
 class Dispatcher:
-    """Presents checked jobs in ring order, one a cycle at most. The
-    admission has no ready, so every presented job counts as taken. Edges
-    are counted from the first edge after reset."""
+    """Presents checked jobs in ring order, one a cycle at most. Like the
+    checks, it dispatches only while dispatch_ready is high and holds the job
+    otherwise. Edges are counted from the first edge after reset."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -88,7 +88,7 @@ class Dispatcher:
         dut = self.dut
         edge = 0
         while True:
-            present = bool(self.pending)
+            present = bool(self.pending) and read(dut.dispatch_ready) == 1
             if present:
                 job = self.pending[0]
                 dut.dispatch.value = 1
