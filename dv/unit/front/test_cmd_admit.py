@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from front_env import CLOCK_PS, JOB_FIELDS, Watchdog, after_edge, pack, read, unpack
 from front_spec import DCI, HP
@@ -14,6 +14,11 @@ from front_spec import DCI, HP
 SEED = 37
 DEPTH = 16
 SEND_BUDGET = 40
+SCAN_CYCLES = 6
+DECIDE = 4
+
+# Scan roles, as the group table reports them
+ROLE_CODE = {"N": 0, "L": 1, "F": 2}
 
 # ===========================================================================
 # Set-up
@@ -45,14 +50,15 @@ async def start(dut):
     dut.rst_n.value = 1
 
 
-def dci_job(rng, entry, index):
-    """A checked high-priority DCI job outside an occasion."""
+def dci_job(rng, entry, index, occ_count=0):
+    """A checked high-priority DCI job, outside an occasion or starting one
+    of occ_count candidates."""
     fields = dict(
         RING=HP, ROB=entry, TYPE=DCI, LOG2N=rng.randint(6, 9), K=rng.randint(36, 64),
         E=rng.randint(64, 8192), LIST=rng.getrandbits(2), BP_EN=rng.getrandbits(1),
         BP_ITER=rng.randint(1, 63), BP_SCALE=rng.randint(1, 16), TERM=rng.randint(0, 2),
-        RNTI_CNT=rng.randint(1, 4), RNTI=rng.getrandbits(64), OCC_START=0,
-        OCC_CNT=rng.getrandbits(6), LINK=rng.getrandbits(1), CCE=rng.getrandbits(8),
+        RNTI_CNT=rng.randint(1, 4), RNTI=rng.getrandbits(64), OCC_START=int(occ_count > 0),
+        OCC_CNT=occ_count if occ_count else rng.getrandbits(6), LINK=rng.getrandbits(1), CCE=rng.getrandbits(8),
         AGG=rng.choice((1, 2, 4, 8, 16)), IN_ADDR=rng.getrandbits(40),
         LINK_ADDR=rng.getrandbits(40), OUT_ADDR=rng.getrandbits(40), INDEX=index,
         BP_LIST=rng.getrandbits(2),
@@ -60,10 +66,13 @@ def dci_job(rng, entry, index):
     return pack(fields, JOB_FIELDS)
 
 
-def expected_send(job):
-    """A high-priority job is sent as dispatched, with J_OUT_ADDR 0."""
+def expected_send(job, union=None):
+    """A high-priority job is sent as dispatched, with J_OUT_ADDR 0. A
+    leader carries the union of its group's RNTIs instead of its own."""
     fields = unpack(job, JOB_FIELDS)
     fields["OUT_ADDR"] = 0
+    if union is not None:
+        fields["RNTI"], fields["RNTI_CNT"] = union
     return pack(fields, JOB_FIELDS)
 
 
@@ -131,13 +140,73 @@ async def wait_sent(dut, receiver, count, budget):
         await after_edge(dut)
 
 
-def check_sent(dispatcher, receiver):
+def known(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else None
+
+
+class Scan:
+    """Occasion scan and group table. The scan ends a fixed time after its
+    start, and the table gives each position the role of a plan, with the
+    leader's position and the group's union."""
+
+    def __init__(self, dut, roles, unions):
+        self.dut = dut
+        self.roles = roles
+        self.unions = unions
+        self.starts = 0
+        self.task = cocotb.start_soon(self._run())
+
+    def leader_of(self, position):
+        leaders = [index for index in range(position + 1) if self.roles[index] == "L"]
+        return leaders[-1] if self.roles[position] == "F" else position
+
+    async def _run(self):
+        dut = self.dut
+        left = 0
+        while True:
+            # Position and group are not reset, so they read as unknown until
+            # the first occasion
+            position = known(dut.lookup_position)
+            group = known(dut.lookup_group)
+            if position is not None and position < len(self.roles):
+                dut.lookup_role.value = ROLE_CODE[self.roles[position]]
+                dut.lookup_leader.value = self.leader_of(position)
+            if group in self.unions:
+                dut.lookup_rntis.value, dut.lookup_rnti_count.value = self.unions[group]
+            # Busy from the cycle after the start until the done pulse
+            dut.scan_busy.value = int(left > 0)
+            dut.scan_done_pulse.value = int(left == 1)
+            await Timer(1, unit="ps")
+            started = read(dut.scan_start_valid)
+            await RisingEdge(dut.clk)
+            if started:
+                self.starts += 1
+                left = SCAN_CYCLES
+            else:
+                left = max(0, left - 1)
+            await FallingEdge(dut.clk)
+
+
+async def decide_cycles(dut, found):
+    """Edges that end an admission step, counted like the drivers."""
+    edge = 0
+    while True:
+        decided = read(dut.admit_state_reg) == DECIDE
+        await RisingEdge(dut.clk)
+        edge += 1
+        if decided:
+            found.append(edge)
+        await FallingEdge(dut.clk)
+
+
+def check_sent(dispatcher, receiver, unions=None):
     """Every taken job is sent once, in ring order, with its own fields."""
     assert len(receiver.sent) == len(dispatcher.taken), (
         f"{len(dispatcher.taken)} dispatches taken, {len(receiver.sent)} jobs sent"
     )
     for number, ((_, job), (_, data)) in enumerate(zip(dispatcher.taken, receiver.sent)):
-        want = expected_send(job)
+        want = expected_send(job, (unions or {}).get(number))
         if data != want:
             got = unpack(data, JOB_FIELDS)
             wrong = {name: (got[name], value)
@@ -191,4 +260,49 @@ async def test_back_to_back(dut):
     dut._log.info(
         "admission: %d jobs, first sent %d cycles after its dispatch, %.2f cycles a job after it",
         len(send_cycles), send_cycles[0] - first_taken, spacing)
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_occasion_roles(dut):
+    """An occasion dispatched from the first cycle after reset: leaders are
+    sent with their group's union, followers are released without a job, and
+    the cycles of each admission step are reported."""
+    rng = random.Random(SEED + 2)
+    watchdog = Watchdog(dut, 2000)
+    roles = "LFLFNLFF"
+    unions = {position: (rng.getrandbits(64), rng.randint(1, 4))
+              for position, role in enumerate(roles) if role == "L"}
+    await start(dut)
+    dispatcher = Dispatcher(dut)
+    receiver = Receiver(dut)
+    scan = Scan(dut, roles, unions)
+    decides = []
+    cocotb.start_soon(decide_cycles(dut, decides))
+    jobs = [dci_job(rng, 0, 300, occ_count=len(roles))]
+    jobs += [dci_job(rng, entry, 300 + entry) for entry in range(1, len(roles))]
+    for job in jobs:
+        dispatcher.add(job)
+
+    sent_roles = [role for role in roles if role != "F"]
+    await wait_sent(dut, receiver, len(sent_roles), len(roles) * SEND_BUDGET)
+    await wait_sent(dut, receiver, len(sent_roles) + 1, 2 * SEND_BUDGET)
+    assert scan.starts == 1, f"{scan.starts} scans started for one occasion"
+    assert len(decides) == len(roles), f"{len(decides)} of {len(roles)} candidates admitted"
+    assert len(receiver.sent) == len(sent_roles), (
+        f"{len(receiver.sent)} jobs sent, {len(sent_roles)} expected (roles {roles})"
+    )
+    for number, (position, (_, data)) in enumerate(
+            zip([index for index, role in enumerate(roles) if role != "F"], receiver.sent)):
+        want = expected_send(jobs[position], unions.get(position))
+        assert data == want, f"job of position {position} ({roles[position]}) sent with " \
+            f"other fields: {unpack(data, JOB_FIELDS)} against {unpack(want, JOB_FIELDS)}"
+
+    # Steps while the queue still held the next candidate
+    steps = {"sent": [], "follower": []}
+    for position in range(1, len(roles) - 1):
+        kind = "follower" if roles[position] == "F" else "sent"
+        steps[kind].append(decides[position + 1] - decides[position])
+    dut._log.info("admission steps in an occasion: sent %s, follower %s cycles",
+                  steps["sent"], steps["follower"])
     watchdog.check()
