@@ -116,7 +116,7 @@ The checks and targets are given in the following table.
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build before submission (the last full run's step was still running); release 1.2 gave 99.6 % of lines and 98.8 % of branches without the scheduler's unit runs | `make coverage` |
 | Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 60 rows: 54 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m68 after their lines changed or were drawn) | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 62 rows: 56 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m70 after their lines changed or were drawn) | `make mutants-ci` (the table's statuses by `make mutants`) |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
@@ -260,7 +260,7 @@ not changed since.
 | `tmg_uci_enc` | whole | 82,025 | 11,156.2 | 544.45 | 46.39 | 1,033.63 | 16.29 | 0 | 0 | proved |
 | `tmg_bsched` | whole | 14,308 | 1,790.1 | 430.53 | 40.49 | 722.74 | 18.63 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
-| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 44,697 | 7,727.3 | 135.50 | 50.16 | 641.64 | 11.52 | 0 | 0 | proved |
+| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 43,491 | 7,679.4 | 191.08 | 51.94 | 632.45 | 11.42 | 0 | 0 | proved |
 | `tmg_bp` | 32 elements, N up to 128 | 142,254 | 19,687.5 | 527.63 | 38.68 | 906.16 | 10.56 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 173,088 | 22,555.1 | 411.55 | 47.83 | 919.40 | 13.79 | 0 | 0 | proved |
 
@@ -325,6 +325,13 @@ hang.
   on nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
+- The unit synthesis of the command processor inside `make pnr
+  PNR_TOP=tmg_cmd` fails its own check on this build by 5.6 ps at ideal
+  clocks, on the input path from `cq_base` to the completion writer's
+  address register (+36.6 ps before the admission change, which does not
+  touch that path). The layout built from that netlist passes with +191.08 ps
+  of setup slack at WC, so `make pnr` passes, but `make synth-units` fails
+  on this unit.
 - Hold slack at BC is thin on `tmg_bp` (+10.56 ps), `tmg_ratercv`
   (+9.42 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
   the SDC. No DRC beyond the router's own count was run, as the kit has no
@@ -389,9 +396,11 @@ hang.
   of the triangular interleaver (22.6 on average over a block), and after an
   abort it waits for an open table build, up to about 85 cycles. Both figures
   were worked out from the design and are not measured by a test.
-- High-priority admission takes about 5 cycles a descriptor, and its queue
-  would drop a push in the first cycle after reset; only the fetch latency
-  keeps a dispatch from arriving that early. The drain of an aborted ring can
+- High-priority admission takes 5 cycles for a descriptor that is sent and 4
+  for a follower (`make test SELECT=front_cmd_admit`). A dispatch in the first
+  cycle after reset now waits for the admission's queue; the full command
+  processor cannot dispatch that early, so only the admission's unit run
+  reaches the wait. The drain of an aborted ring can
   include a whole LLR buffer read of a job that rate recovery had already
   taken. FATAL is left only by reset, and an abort after FATAL never drains,
   as the specification states.
