@@ -153,6 +153,11 @@ T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At mos
       candidate (design review R31)                 ``top_occasion_``     extra attempts reported
                                                     ``ca_list``
                                                     (``_s2``, ``_s3``)
+T46   Top level: random jobs in the BP list mode,   ``top_random_list_``  Scoreboard, followers'
+      ``BP_LIST`` 0 to 3 and ``ERR_BP``, list       ``s1``, ``_s2``       BP fields, the value
+      registers written at idle and in flight,                            taken at BP acceptance,
+      groups, UCI, aborts, store and cache upsets,                        every list-mode path
+      both SCL engines, backpressure                                      reached
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -197,6 +202,18 @@ job and result handshakes. The split loop takes 4 cycles a sort, and the other h
 for the engine to wind down. It decodes one job at a time, so every value seen between a job's publication and
 its record belongs to that job, and it counts engine jobs with the T28 probe to show that an
 empty slot reaches no engine.
+
+T46 reads the scheduler's BP job port (``u_bsched.bp_job_*``, ``bp_job_attempt`` included)
+to stamp the cycle in which BP accepted each job, because a list-mode register written while
+jobs run applies from the next job that BP accepts (interface section 5.7). A job in flight
+at such a write must give the model's record for the old value when BP accepted it before
+the write, the record for the new value when BP accepted it after, and either record within
+three cycles of the write. A job whose fields match more than one acceptance on the port is
+left out of this check. Some candidates of T46 are chosen on the model so that a BP list-mode
+job of each run resolves at attempt 0, resolves at a later attempt, is stopped by the gate,
+misses every attempt before SCL finds it, and is missed by SCL. The run fails when any of
+these paths, an ``ERR_BP`` record, a follower that copies a ``BP_EXTRA`` above 0, a job on
+each side of a write in flight or an abort is missing.
 
 T44 reads the BP trace of T36 together with the engine's ``trace_attempt``, and the BP job
 and result handshakes of T37, so it decodes one job at a time. The trace of every job it
