@@ -178,6 +178,7 @@ class RandomListTraffic(RandomTraffic, UciTest):
         self.paths = collections.Counter()
         self.extras = collections.Counter()
         self.aimed = collections.Counter()
+        self.referenced = 0
         self.aborts = 0
 
         fw.model.units.add("uci")
@@ -221,6 +222,7 @@ class RandomListTraffic(RandomTraffic, UciTest):
         self.check_followers()
         self.check_midrun()
         self.check_paths()
+        self.check_cases()
         self.check_engines()
         records = [record for ring in (RING_HP, RING_NP)
                    for _, record in env.scoreboard.matched[ring]]
@@ -274,6 +276,8 @@ class RandomListTraffic(RandomTraffic, UciTest):
                                       conv=1, osc=1)
         await self.write_idle(rng, lively)
         batch = [self.midrun_dci(rng) for _ in range(rng.randint(3, 5))]
+        for job in batch:
+            self.check_reference(job)
         entries = await self.submit_batch(RING_HP, batch)
         await self.write_midrun(rng, entries, lively)
         return batch
@@ -498,8 +502,27 @@ class RandomListTraffic(RandomTraffic, UciTest):
             if path in self.predicted_paths(job):
                 job.label += f", aimed at {path}"
                 self.aimed[path] += 1
+                self.check_reference(job)
                 return job
         return None
+
+    def check_reference(self, job):
+        """The model's BP attempts of a job against the list-mode reference."""
+        settings = self.fw.model.bp_settings(job.desc)
+        mode = bp_list.ListSettings(amp=settings.amp, seed=settings.seed,
+                                    flips=settings.gate_flips, conv=settings.gate_conv,
+                                    osc=settings.gate_osc)
+        llr6, tables, rntis = bp_list.job_inputs(job)
+        model = bp.bp_decode(llr6, tables, rntis, settings=settings)
+        reference = bp_list.list_decode(llr6, tables, rntis, settings, job.desc.bp_list, mode)
+        seen = dict(bp_class=model.cls, bp_iters=model.iters, bp_extra=model.extra,
+                    resolved=bool(model.found))
+        wanted = dict(bp_class=reference.last.cls, bp_iters=reference.last.iters,
+                      bp_extra=reference.extra, resolved=bool(reference.found))
+        if seen != wanted:
+            raise AssertionError(f"{job.label}: the model's BP pass gives {seen}, the "
+                                 f"list-mode reference {wanted}")
+        self.referenced += 1
 
     def aim_now(self, rng):
         """Now and then a candidate aimed at a path that no record has taken yet."""
@@ -596,11 +619,28 @@ class RandomListTraffic(RandomTraffic, UciTest):
     def check_paths(self):
         self.logger.info("list-mode paths: " + ", ".join(f"{path} {self.paths[path]}"
                                                          for path in PATHS)
-                         + f"; aimed {dict(self.aimed)}; BP_EXTRA "
+                         + f"; aimed {dict(self.aimed)}; {self.referenced} jobs checked "
+                         "against the list-mode reference; BP_EXTRA "
                          f"{dict(sorted(self.extras.items()))}")
         missing = [path for path in PATHS if not self.paths[path]]
         if missing:
             raise AssertionError(f"list-mode paths never taken: {missing}")
+
+    def check_cases(self):
+        """The cases that the top-up adds where chance left them out."""
+        board = self.env.scoreboard
+        records = [record for ring in (RING_HP, RING_NP) for _, record in board.matched[ring]]
+        cases = {
+            "an ERR_BP record": any(record.status == ST_ERR_BP for record in records),
+            "a follower with BP_EXTRA above 0": any(record.follower and record.bp_extra
+                                                    for record in records),
+            "a retried record": any(record.retried for record in records),
+            "a follower decoded alone after a cache upset": self.alone_seen() > 0,
+            "an abort": self.aborts > 0 or not self.aborts_on,
+        }
+        missing = [name for name, seen in cases.items() if not seen]
+        if missing:
+            raise AssertionError(f"cases never reached: {missing}")
 
     def check_engines(self):
         seen = self.env.scoreboard.engines_seen()
