@@ -218,21 +218,23 @@ beat after the BP result, and a reload error resumes at its attempt when the tra
 attempt once. The later-attempt watchdog case times the two attempts from the trace stamps of
 a first run and then sets ``WDOG_BP`` between them.
 
-T46 reads the scheduler's BP job port (``u_bsched.bp_job_*``, ``bp_job_attempt`` included)
-to stamp the cycle in which BP accepted each job, because a list-mode register written while
-jobs run applies from the next job that BP accepts (interface section 5.7). A job in flight
-at such a write must give the model's record for the old value when BP accepted it before
-the write, the record for the new value when BP accepted it after, and either record within
-three cycles of the write. A job whose fields match more than one acceptance on the port is
-left out of this check. Where chance has not yet taken a list-mode path, T46 chooses a
-candidate for it on the model: one that resolves at attempt 0, one that resolves at a later
-attempt, one that the gate stops, one that misses every attempt before SCL finds it, and one
-that SCL misses. The BP attempts that the model predicts for each chosen candidate, and for
-each job of a batch that meets a register write (under the values set before the batch),
-must equal those of the second implementation of T44.
-The run fails when any of these paths, an ``ERR_BP`` record, a follower that copies a
-``BP_EXTRA`` above 0, a retried job, a follower decoded alone after an outcome-cache upset, a
-job on each side of a write in flight or an abort is missing.
+T46 reads the scheduler's BP job port (``u_bsched.bp_job_*``, ``bp_job_attempt`` included) to
+stamp the cycle in which BP accepted each job, because a list-mode register written while jobs
+run applies from the next job that BP accepts (interface section 5.7). A job in flight at such
+a write must give the model's record for the old value when BP accepted it before the write,
+the record for the new value when BP accepted it after, and either record within three cycles
+of the write. A job whose fields match more than one acceptance on the port is left out of this
+check. Where chance has not yet taken a list-mode path, T46 chooses a candidate for it on the
+model: one that resolves at attempt 0, one that resolves at a later attempt, one that the gate
+stops, one that misses every attempt before SCL finds it, and one that SCL misses. The BP
+attempts that the model predicts for each chosen candidate, and for each job of a batch that
+meets a register write (under the values set before the batch), must equal those of the second
+implementation of T44. The run fails when any of these paths, an ``ERR_BP`` record, a follower
+that copies a ``BP_EXTRA`` above 0, a retried job, a follower decoded alone after an
+outcome-cache upset or a job on each side of a write in flight is missing. At its end T46
+aborts the ring once the BP trace of T36 shows an extra attempt (``trace_attempt``) of a job
+that misses every attempt, and that job must complete ``ABORTED``, because it has no result
+yet.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the

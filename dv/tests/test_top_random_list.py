@@ -14,7 +14,9 @@ from occasion import member, share_buffer
 from tb import bp_list
 from tb.bp_setup import bp_fields
 from tb.defs import D
+from tb.engine_probes import BpTraceWatch
 from tb.env import run
+from tb.firmware import ENABLE_BIT
 from tb.scoreboard import same_as_prediction
 from test_top_random import DECERR, SLVERR, RandomTraffic
 from test_top_uci import UciOutputs, UciTest
@@ -33,6 +35,7 @@ DECIDED = (ST_OK, ST_NOT_FOUND)
 # cycles either side of a register write in which BP may take either value
 WRITE_SLACK = 3
 RECORD_LIMIT = 150_000
+EXTRA_ATTEMPT_LIMIT = 20_000
 AIM_TRIES = 6
 TOP_UP_TRIES = 160
 # gap of the decoders to QPSK capacity at their operating point, in dB
@@ -180,6 +183,8 @@ class RandomListTraffic(RandomTraffic, UciTest):
         self.aimed = collections.Counter()
         self.referenced = 0
         self.aborts = 0
+        self.extra_aborts = 0
+        self.extra_beats = 0
 
         fw.model.units.add("uci")
         self.outputs = UciOutputs(env)
@@ -194,6 +199,10 @@ class RandomListTraffic(RandomTraffic, UciTest):
         self.logger.info(f"consumer {fw.mode}, HP ring {self.hp_size}, CQ ring {cq_size}, "
                          f"BP_SHIFT {shift}, BP_STABLE {stable}, BP_OSC {osc}, BP_NOPROG {noprog}")
         self.bp_port = BpAcceptWatch(env.dut, env.monitor)
+        self.trace = BpTraceWatch(env.dut)
+        if not self.trace.available or self.trace.attempt is None:
+            raise AssertionError("the BP trace or its trace_attempt is missing from this build")
+        self.trace.listeners.append(self._take_beat)
         env.scoreboard.record_listeners.append(self._count_paths)
         toggler = cocotb.start_soon(self.toggle_scl(random.Random(rng.getrandbits(32))))
 
@@ -608,13 +617,43 @@ class RandomListTraffic(RandomTraffic, UciTest):
             await fw.wait_records(RECORD_LIMIT)
             await fw.write_reg(D.REG_SCL_EN, 0x3)
 
-        if self.aborts_on and not self.aborts:
-            ring, batch = RING_HP, self.random_occasion(rng, rng.randint(2, 5))
-            await self.submit_batch(ring, batch)
-            self.logger.info(f"top-up: abort after a batch of {len(batch)}")
-            await self.abort_hp(rng, self.hp_size)
-            self.aborts += 1
+        if self.aborts_on:
+            await self.abort_in_extra_attempt(rng)
         await fw.wait_records(RECORD_LIMIT)
+
+    def _take_beat(self, beat):
+        if beat.attempt:
+            self.extra_beats += 1
+
+    async def abort_in_extra_attempt(self, rng):
+        """A job that misses every attempt, with the ring aborted once the BP
+        trace shows an extra attempt of it; it has no result yet, so its
+        record must be ABORTED."""
+        fw, env = self.fw, self.env
+        await fw.wait_records(RECORD_LIMIT)
+        await fw.set_bp_list(OPEN_GATE)
+        job = self.aim(rng, SCL_AFTER_ALL, TOP_UP_TRIES)
+        if job is None:
+            raise AssertionError(f"no candidate misses every attempt in {TOP_UP_TRIES} tries")
+        seen = self.extra_beats
+        entry = (await self.submit_batch(RING_HP, [job]))[0]
+        entry.record = Record(ring=RING_HP, seq=entry.seq, status=ST_ABORTED,
+                              tag=entry.record.tag)
+        limit = env.monitor.cycle + EXTRA_ATTEMPT_LIMIT
+        while self.extra_beats == seen:
+            if env.monitor.cycle > limit:
+                raise AssertionError(f"{job.label}: no trace beat of an extra attempt in "
+                                     f"{EXTRA_ATTEMPT_LIMIT} cycles")
+            await RisingEdge(env.dut.clk)
+        self.logger.info(f"top-up: {job.label}, ring aborted in an extra attempt at cycle "
+                         f"{env.monitor.cycle}")
+        status, unfetched = await fw.abort(RING_HP)
+        fw.resync_after_abort(RING_HP, unfetched)
+        await fw.resize_ring(RING_HP, self.hp_size)
+        await fw.write_ctrl(fw.ctrl | ENABLE_BIT[RING_HP])
+        await fw.wait_records(RECORD_LIMIT)
+        self.aborts += 1
+        self.extra_aborts += 1
 
     def check_paths(self):
         self.logger.info("list-mode paths: " + ", ".join(f"{path} {self.paths[path]}"
@@ -636,7 +675,7 @@ class RandomListTraffic(RandomTraffic, UciTest):
                                                     for record in records),
             "a retried record": any(record.retried for record in records),
             "a follower decoded alone after a cache upset": self.alone_seen() > 0,
-            "an abort": self.aborts > 0 or not self.aborts_on,
+            "an abort in an extra BP attempt": self.extra_aborts > 0 or not self.aborts_on,
         }
         missing = [name for name, seen in cases.items() if not seen]
         if missing:
