@@ -117,7 +117,7 @@ The checks and targets are given in the following table.
 | Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
 | Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 62 rows: 56 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m70 after their lines changed or were drawn) | `make mutants-ci` (the table's statuses by `make mutants`) |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.8 ps at the layout estimate, +17.1 ps between registers; 1,653,267 cells | `make synth` |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.2 ps at the layout estimate, +9.8 ps between registers; 1,652,999 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,356 s, netlist of this build's `make synth`) | `make gate` |
@@ -206,28 +206,29 @@ proof. The time of `make formal` is given with the last full run below.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,653,267 cells and
-234,048.3 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,652,999 cells and
+233,899.4 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
 `tools/README.rst`). It passes: the worst slack between registers at ideal
-clocks is +17.1 ps (`u_err.wdog_reg[2]` to `u_err.wdog_count_reg[8]`), and
-at the layout estimate +0.8 ps. The first synthesis of this build failed
+clocks is +9.8 ps (`u_err.internal_reg[0]` to `u_err.internal_count_reg[30]`),
+and at the layout estimate +0.2 ps. The synthesis before the admission
+change of this build gave +17.1 ps and +0.8 ps. The first synthesis of this build failed
 between registers by 101.6 ps on the CRC calculators of the final checks
 (beat length to remainder through the chunk chain), and the second, with the
 held remainder advanced by every length and a length-free beat path, by
 112.7 ps on the same calculators (remainder through the chained shift
 steps). The calculator now forms every remainder bit as one flat XOR of
 remainder and beat bits under constant masks that the beat length picks, and
-the third synthesis passes. The synthesis reports give no hierarchy, so cells
+the third synthesis passes, as does the fourth, after the admission change. The synthesis reports give no hierarchy, so cells
 and area per unit are those of the unit layouts below. The five worst paths
 at the estimate are listed in the following table.
 
 | Path | Slack at the estimate (ps) |
 |---|---|
-| `u_uci_enc.e_block_reg[1]` to `u_uci_enc.u_ilv.map_count_reg[5]` (channel interleaver row count) | +0.8 |
-| `rst_n` to `irq` (synchronous reset through the interrupt output) | +17.2 |
-| `u_uci_enc.e_block_reg[1]` to `u_uci_enc.u_ilv.map_count_reg[4]` | +25.0 |
-| `u_scl.u_tables.active_reg` to `u_scl.u_final.payload_reg[79]` (final selection) | +28.7 |
-| `u_scl.u_tables.active_reg` to `u_scl.u_final.parity_reg[8]` | +33.1 |
+| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[131]` (final selection) | +0.2 |
+| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[99]` | +7.7 |
+| `u_scl1.g_lane[5].u_leaf.negative_reg[0]` to `u_scl1.g_lane[5].u_leaf.quarter_reg[0]` (leaf node) | +8.8 |
+| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[125]` | +10.0 |
+| `rst_n` to `u_codecon.type_reg[0]` (synchronous reset) | +18.6 |
 
 ### Layout
 
@@ -319,9 +320,9 @@ hang.
   list capacity of release 1.2 saw none at a similar rate. The report is
   candidate 149 of the work item with seed 494855465: one path alive at the
   end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
-- `make synth` passes with +0.8 ps at the layout estimate and +17.1 ps
+- `make synth` passes with +0.2 ps at the layout estimate and +9.8 ps
   between registers, short of the 150 ps margin that the review asked at
-  the estimate. The three syntheses of this build (`make synth`) differed by 50 to 100 ps
+  the estimate. The four syntheses of this build (`make synth`) differed by 50 to 100 ps
   on nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
