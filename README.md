@@ -322,7 +322,7 @@ hang.
   end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
 - `make synth` passes with +0.2 ps at the layout estimate and +9.8 ps
   between registers, short of the 150 ps margin that the review asked at
-  the estimate. The four syntheses of this build (`make synth`) differed by 50 to 100 ps
+  the estimate. The four syntheses of this build (`make synth`) differed by up to 100 ps
   on nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
