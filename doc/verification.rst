@@ -169,6 +169,11 @@ T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At mos
       candidate (design review R31)                 ``top_occasion_``     extra attempts reported
                                                     ``ca_list``
                                                     (``_s2``, ``_s3``)
+T49   Top level: admission rate of each ring, with  ``top_ring_rate``     Records vs model and the
+      trains of descriptors that fail a field                             check table, cycles per
+      check on each ring alone and on both at                             record in steady state,
+      once, and trains of valid UCI jobs on the                           figures reported without
+      normal ring                                                         a target
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -213,6 +218,16 @@ job and result handshakes. The split loop takes 4 cycles a sort, and the other h
 for the engine to wind down. It decodes one job at a time, so every value seen between a job's publication and
 its record belongs to that job, and it counts engine jobs with the T28 probe to show that an
 empty slot reaches no engine.
+
+T49 drives and observes the ports only. The specification gives no figure for the rate at
+which either ring admits descriptors, so the test reports its cycles per record without a
+target. Every record must equal the model's prediction, and the status of each rejected
+descriptor must also be the one of the check table. A steady-state rate must lie between two
+loose bounds: at least 4 cycles a descriptor, the read beats of one descriptor (for UCI jobs,
+the write beats of its output and record), and at most the latency of one descriptor alone
+from its read to its record, because a ring overlaps the descriptors that it has in flight.
+The memory answers at the shortest latency of its model and never pauses a channel, and the
+normal-ring train runs once more with every write response 4 cycles later.
 
 T44 reads the BP trace of T36 together with the engine's ``trace_attempt``, and the BP job
 and result handshakes of T37, so it decodes one job at a time. The trace of every job it
