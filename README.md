@@ -177,6 +177,8 @@ target.
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
 | BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.87 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 40.95 % and 39.35 %; 8.37 | `make bp-list` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
+| Records of descriptors that fail a field check, memory at its shortest latency: cycles a record on the normal ring, the high-priority ring and both together | none | 23, 23 and 23 (31 on the normal ring with write responses 4 cycles later) | `make test SELECT=top_ring_rate` |
+| UCI jobs in a train on the normal ring, cycles a job, A = 12, E = 44 and A = 200, E = 600 | none | 73 and 161 | `make test SELECT=top_ring_rate` |
 | Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.3 to 10.3 | `make far` |
 | Same, words whose CRC BP tested a candidate, TERM CRC / both | none | at most 0.105 / 0.003 | `make far` |
 | Same, SCL (word, RNTI) pairs at the final check a candidate, E = 216 and 864 (none reached it at E = 108) | none | 0.113 to 0.135 | `make far` |
@@ -462,10 +464,13 @@ hang.
   jobs from both engines a BP build waits until the SCL requests pause. The
   reorder buffers bound it: the candidates behind the waiting job stop being
   fetched once the buffer of their ring is full.
-- A normal-ring job now waits in a one-entry slot, so the normal ring admits
-  at most one descriptor about every 4 cycles and each normal-ring job takes
-  one cycle more to reach its engine. No test measures the normal ring's
-  throughput. The checker property that no UCI job is offered without the
+- A normal-ring job waits in a one-entry slot, so the normal ring admits at
+  most one descriptor about every 4 cycles and each normal-ring job takes
+  one cycle more to reach its engine; both were worked out from the design.
+  At the ports the completion writer sets the pace of both rings: it writes
+  one record every 23 cycles at the memory's shortest latency, the body of a
+  record only after the previous record's phase write is acknowledged
+  (`make test SELECT=top_ring_rate`). The checker property that no UCI job is offered without the
   encoder's ready relies on that ready staying high until the encoder takes
   the job, as `tmg_uci_enc` does.
 - The all-zero input rule of BP applies to the first attempt only, as the
