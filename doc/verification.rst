@@ -169,6 +169,11 @@ T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At mos
       candidate (design review R31)                 ``top_occasion_``     extra attempts reported
                                                     ``ca_list``
                                                     (``_s2``, ``_s3``)
+T48   Top level: UCI jobs beside BP-off DCI         ``top_uci_regime``    D of 200 to 739 cycles,
+      candidates of N = 128 and 256 that bring                            waits within the bounds
+      each engine's SCL requests 200 to 740 cycles                        at that D, records vs
+      apart, and a UCI request aged by four SCL                           model, no ``WDOG_EXP``,
+      builds taken ahead of an SCL request                                the aged take reached
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -251,6 +256,13 @@ SCL1, fails the test. T37 checks that every commit starts on its engine, and it 
 commit with no start, result, other commit or ``SCL_EN`` write within three cycles against
 the choice rule, from the engines' jobs as the probe sees them. The other commits are left
 out of that check, because the probe's stamps may lie a cycle off the scheduler's view.
+
+T48 reads the same ports as T41 to T43. It publishes its DCI candidates at a fixed pace,
+because an engine that runs dry takes its next two commits only a build and a start apart,
+which would bring D below 200 cycles. It fails unless D lies from 200 to 739 cycles and a UCI
+request aged by four SCL builds is taken while an SCL request waits. With BP off that take
+needs D of at most three decode builds, because an engine raises its next request only after
+its last build, so the run is a known issue.
 
 3. Cover points
 ===============
