@@ -174,6 +174,11 @@ T46   Top level: random jobs in the BP list mode,   ``top_random_list_``  Scoreb
       registers written at idle and in flight,                            taken at BP acceptance,
       groups, UCI, aborts, store and cache upsets,                        every list-mode path
       both SCL engines, backpressure                                      reached
+T48   Top level: UCI jobs beside BP-off DCI         ``top_uci_regime``    D of 200 to 739 cycles,
+      candidates of N = 128 and 256 that bring                            waits within the bounds
+      each engine's SCL requests 200 to 740 cycles                        at that D, records vs
+      apart, and a UCI request aged by four SCL                           model, no ``WDOG_EXP``,
+      builds taken ahead of an SCL request                                the aged take reached
 T49   Top level: admission rate of each ring, with  ``top_ring_rate``     Records vs model and the
       trains of descriptors that fail a field                             check table, cycles per
       check on each ring alone and on both at                             record in steady state,
@@ -289,6 +294,13 @@ SCL1, fails the test. T37 checks that every commit starts on its engine, and it 
 commit with no start, result, other commit or ``SCL_EN`` write within three cycles against
 the choice rule, from the engines' jobs as the probe sees them. The other commits are left
 out of that check, because the probe's stamps may lie a cycle off the scheduler's view.
+
+T48 reads the same ports as T41 to T43. It publishes its DCI candidates at a fixed pace,
+because an engine that runs dry takes its next two commits only a build and a start apart,
+which would bring D below 200 cycles. It fails unless D lies from 200 to 739 cycles and a UCI
+request aged by four SCL builds is taken while an SCL request waits. With BP off that take
+needs D of at most three decode builds, because an engine raises its next request only after
+its last build, so the run is a known issue.
 
 3. Cover points
 ===============
