@@ -458,8 +458,14 @@ hang.
   `top_uci_wait`. The UCI wait of at most seven builds (720 cycles) holds for
   any load, and the SCL aging that gives it can make an SCL job's tables wait
   for one UCI build when one engine's SCL requests come less than 740 cycles
-  apart (SCL jobs far shorter than N = 512). That regime between 200 and 740
-  cycles was reasoned about and not reached by a test.
+  apart (SCL jobs far shorter than N = 512). The run `top_uci_regime` (a
+  known issue in its run file) holds each engine's SCL requests 209 to 327
+  cycles apart beside 30 UCI jobs, and every wait stays within its bound
+  (worst SCL wait 63 cycles, worst UCI wait 102 cycles and 2 builds), but no
+  UCI request was aged by SCL builds, which the run asks for. An engine
+  raises its next SCL request only after its previous build, so the aging
+  needs one engine's requests at most three decode builds apart (about 180
+  cycles in this build); that limit was reasoned and not shown by a test.
 - BP builds have no aging against SCL builds, so under a load of short SCL
   jobs from both engines a BP build waits until the SCL requests pause. The
   reorder buffers bound it: the candidates behind the waiting job stop being
