@@ -49,7 +49,7 @@ T3    Sorter: random, ties, saturated, invalid      ``sorter``            L smal
 T4    CRC calculator and final check                ``crc``               py3gpp's CRC
 T5    DMA: unaligned, 4 KB, errors, backpressure,   ``dma``               Data, bursts, priority,
       reset in mid-traffic                                                outstanding reads
-T6    Registers, field checks, records, abort,      ``front``             Interface sections 3 to 6
+T6    Registers, field checks, records, abort,      ``front_*``           Interface sections 3 to 6
       full completion ring, descriptor errors
 T7    Rate recovery over N, modes, boundary,        ``ratercv``           Model slot contents
       saturation, linked combining
@@ -71,12 +71,12 @@ T15   Top level: reset in mid-traffic, APB access   ``top_*``             Design
       in the first cycle after reset
 T16   Top level: random jobs with backpressure and  ``top_*``             Scoreboard
       random initial datapath state
-T17   Formal: completion ordering, record tags and  ``formal``            k-induction, depth 2,
+T17   Formal: completion ordering, record tags and  ``make formal``       k-induction, depth 2,
       fields of every record kind, phase after      (``rob_order``)       reorder buffers 2 + 2, 4
       body, at the reorder buffers and the                                + 2 and 16 + 4
       completion writer
-T18   Formal: pointer memory no-alias rule          ``formal``            k-induction, depth 8, 4
-                                                                          paths, 3 stages
+T18   Formal: pointer memory no-alias rule          ``make formal``       k-induction, depth 8, 4
+                                                    (``scl_ptr``)         paths, 3 stages
 T19   BP engine: every iteration's decisions,       ``bp*``               Model trace and result,
       classes, shifts, scales, watchdog, abort,                           iteration time, channel
       the qualifying test of a CRC pass (the first                        bank of each attempt
@@ -107,11 +107,11 @@ T27   Top level: occasion member with its own       ``top_occ_visible``   Record
 T28   Top level: SCL latency, N = 512, K = 164, L   ``top_latency``       At most 1,200 cycles; BP
       = 8, BP off, from the last LLR row stored to                        on reported beside it
       the SCL decision
-T29   Formal: sorter selection                      ``formal``            k-induction, every
-                                                                          property at 4 lanes, the
+T29   Formal: sorter selection                      ``make formal``       k-induction, every
+                                                    (``sorter_order``)    property at 4 lanes, the
                                                                           first stage at 16
-T30   Formal: scheduler jobs and SCL watchdog       ``formal``            k-induction, depth 16, 2
-                                                                          slots
+T30   Formal: scheduler jobs and SCL watchdog       ``make formal``       k-induction, depth 16, 2
+                                                    (``bsched_jobs``)     and 3 slots
 T31   Top level: CI and CQ_PI read in the cycle     ``top_setup``         Read value 0, records
       after a set-up, cache flips that cancel
 T32   Top level: persistent injection into the      ``top_persist``       Records, counts, capture
@@ -120,7 +120,7 @@ T33   Top level: UCI at the largest E with one and  ``top_uci_limits``    Output
       two code blocks                                                     encode-time bound
 T34   Reduced engines of the layout (BP 32          ``bp_reduced``,       Model trace and results
       elements, SCL L up to 2, N up to 128)         ``scl_reduced``
-T35   False reports of noise-only DCI candidates    ``far``               No false report; CRC
+T35   False reports of noise-only DCI candidates    ``make far``          No false report; CRC
       (bit-exact model)                                                   tests per candidate
 T36   Top level: SCL dead marks on noise and on     ``top_false``         Records vs model, SCL
       decoded DCIs, an alive path pushed out,                             time of an early end, BP
@@ -164,10 +164,11 @@ T44   Top level, BP list mode: DCIs and a PBCH      ``top_bp_list``       Record
       rule on the first attempt only, registers,
       seed and amplitude, the watchdog restarted
       and expiring in a later attempt
-T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At most 61,440 cycles,
-      targets with ``BP_LIST`` 3 on every BP        ``target_list``,      worst of three seeds;
-      candidate (design review R31)                 ``top_occasion_``     extra attempts reported
-                                                    ``ca_list``
+T45   Top level: occasion and carrier-aggregation   ``top_occasion_*``    At most 61,440 cycles,
+      targets with ``BP_LIST`` 3 on every BP                              worst of three seeds;
+      candidate (design review R31), in the runs                          extra attempts reported
+      ``top_occasion_target_list`` and
+      ``top_occasion_ca_list``
                                                     (``_s2``, ``_s3``)
 ====  ============================================  ====================  =========================
 
