@@ -124,9 +124,11 @@ mutants-ci:
 # ---------------------------------------------------------------------------
 # The unit run counts from the job offer, which follows the last LLR stored,
 # to the result, and fails above 1,200 cycles. The top-level run counts from
-# the last read beat of the job's LLR buffer to the address of its record,
-# with BP off and then with BP on. The contended run measures each SCL
-# engine while the other one loads and BP and UCI table builds are requested.
+# the job's last row written to the channel store to the SCL engine's result,
+# seen on probes inside the top. Three frames with BP off are held to the
+# 1,200 cycles, and one frame run again with BP on is only reported. The
+# contended run measures each SCL engine while the other one loads and BP and
+# UCI table builds are requested.
 scl-latency:
 	$(PYTHON) dv/run_tests.py scl_latency top_latency top_latency_ca
 	@grep -h "SCL latency" build/runs/scl_latency/run.log | sed 's/.*SCL latency/SCL latency/'
