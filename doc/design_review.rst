@@ -17,8 +17,7 @@ rules, whose first version compared the decided word's discrepancy with a fracti
 slot's LLR magnitude, and R18, R22 and R23 fell with that test. R28 was measured on the
 list-capacity rule of R20, which the dead marks replaced. R29 to R34 come from the review of
 the build order of code construction and the BP list mode. Each fault that held is listed below with its
-severity, the fix, and the test or run that covers it. A test marked planned does not exist
-yet.
+severity, the fix, and the test or run that covers it. A row without a test says so.
 
 2. Findings
 ===========
@@ -59,18 +58,18 @@ R7    A reset with reads outstanding lets a     High      ``rst_n`` also resets 
       late response from before the reset                 and memory; every VALID and READY is    ``test_reset_mid_traffic``;
       reach the new job, and an APB access in             low in reset; PREADY is low in reset    ``top_reset``
       the first cycle after reset is lost.                only.
-R8    An uncorrectable upset in a group         High      The leader is retried once from         planned: top-level upset test with
-      leader's slot completes the leader with             memory, and the outcome cache is        a group
+R8    An uncorrectable upset in a group         High      The leader is retried once from         ``top_occasion`` ``occ_leader_upset``
+      leader's slot completes the leader with             memory, and the outcome cache is
       an ECC error, and its followers lose                written when the leader's record
       their DCI.                                          retires, after any retry.
-R9    With truncating scaling, no input         High      Scaling rounds on the magnitude,        planned: ``make bp-target``
+R9    With truncating scaling, no input         High      Scaling rounds on the magnitude,        ``make bp-target``
       headroom and a fixed cap, BP resolves               channel LLRs enter through a 0 to
       far fewer than 80 % of DCIs within 8                2-bit shift, and cap, scale, shift and
       iterations at the SCL BLER 1e-3 point.              thresholds are chosen on the bit-exact
                                                           model.
 R10   The SCL latency figure counts the BP      Medium    SCL latency is measured from the last   ``make scl-latency`` (unit run, BP
-      pass of the same job, so a BP miss near             LLR stored with BP off; the figure      off); top-level figures planned
-      its cap puts SCL over 1,200 cycles.                 with BP on is given beside it.
+      pass of the same job, so a BP miss near             LLR stored with BP off; the figure      off; ``top_latency``
+      its cap puts SCL over 1,200 cycles.                 with BP on is given beside it.          ``scl_latency_top``, BP off and on)
 R11   With a 3-cycle sorter the split loop      High      The sorter has a latency of 2 cycles,   ``sorter`` unit tests;
       takes 5 cycles and 124 splits exceed the            so the split loop repeats every 4       ``scl_latency``
       SCL budget.                                         cycles.
@@ -84,21 +83,21 @@ R13   A later occasion's scan rewrites the      High      Role, leader index and
       follower's RNTI; the same after a retry             after every candidate of the previous   ``test_reset_in_scan``
       or an abort in mid-scan.                            occasion is admitted; abort and ring
                                                           set-up clear occasion state.
-R14   A leader has decoded a follower's DCI     Medium    A follower whose leader has a decode    ``front_cmd_occ`` ``test_abort_kee
-      but its record has not retired when the             outcome counts as finished and          ps_finished_leader``
+R14   A leader has decoded a follower's DCI     Medium    A follower whose leader has a decode    ``front_cmd_occ``
+      but its record has not retired when the             outcome counts as finished and          ``test_abort_keeps_finished_leader``
       ring is aborted; the follower completes             completes from it.
       ABORTED and the DCI is lost.
 R15   A 3-bit upset in an outcome-cache entry   High      Every follower record that reports a    ``front_cmd_occ``
       is miscorrected and a follower reports a            match passes the final CRC recheck      ``test_cache_upset`` (three-bit
       payload that fails its CRC.                         with its RNTI; a mismatch is treated    case)
                                                           as an uncorrectable entry.
-R16   A weak PBCH with every LLR in [-1, +1]    High      The shift rounds symmetrically on the   planned: BP model and unit tests
-      and a BP shift of 2 gives an all-zero BP            magnitude, and an all-zero BP input
+R16   A weak PBCH with every LLR in [-1, +1]    High      The shift rounds symmetrically on the   ``bp`` ``test_classes``; ``top_bp``
+      and a BP shift of 2 gives an all-zero BP            magnitude, and an all-zero BP input     ``bp_weak_pbch``
       input that decodes to the all-zero MIB              makes the pass a miss that goes to SCL
       and passes CRC24C.                                  with the unshifted LLRs.
-R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset value covers its  planned: BP unit test of the
-      cycles) is shorter than a legal                     engine's longest legal job              longest pass
-      63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
+R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset value covers its  None yet: no test runs a full
+      cycles) is shorter than a legal                     engine's longest legal job              63-iteration pass at N = 512 under
+      63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are     the reset ``WDOG_BP``
       pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
                                                           recheck mismatches.
 R18   One discrepancy threshold per job type    High      The discrepancy test was dropped, and   Fell with the discrepancy test; the
@@ -141,7 +140,7 @@ R24   N = 512, K = 164, BP off, while the       Medium    Decode builds go befor
       UCI build wait in code construction:                committed at dispatch when a next-job   ``scl_latency_contended``
       the tables arrive 260 cycles after the              buffer is free, so its tables are       (``make scl-latency``);
       last LLR and the load waits 96 cycles               built during the fetch; the latency     ``codecon_uci``
-      for the port, so SCL takes about 1,370              is measured under that contention.      ``test_decode_before_uci``;
+      for the port, so SCL takes about 1,370              is measured under that contention.      ``test_build_order``;
       cycles.                                                                                     ``bsched_scl2``
                                                                                                   ``test_bp_off_commit_at_dispatch``
 R25   Both SCL engines disabled: queued BP      Medium    ``SCL_EN`` never holds two zeros; a     ``top_scl2`` ``write_zero``;
