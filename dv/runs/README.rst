@@ -19,9 +19,9 @@ run is described by one YAML file in this folder, named after the run.
 ``make test-long`` runs those that are, except the gate-level run. A narrower
 selection is passed in ``SELECT``, for example
 ``make test SELECT="--group unit"``, ``make test SELECT="--tag fifo"`` or
-``make test SELECT="fifo_basic"``. ``python3 dv/run_tests.py --list`` prints
-the runs. Runs start in the order of their ``timeout``, longest first, so
-that the last runs to end are short ones.
+``make test SELECT="common_fifo_depth1"``. ``python3 dv/run_tests.py --list``
+prints the runs. Runs start in the order of their ``timeout``, longest first,
+so that the last runs to end are short ones.
 
 2. Keys
 =======
@@ -60,17 +60,18 @@ An example of a unit run follows.
 
 .. code-block:: yaml
 
-   name: fifo_basic
+   name: common_fifo_depth1
    toplevel: tmg_fifo
    filelists: [rtl/common/common.f, rtl/common/common_chk.f]
-   incdirs: [rtl/include]
-   defines: {}
-   parameters: {DEPTH: 8, WIDTH: 16}
+   sources: [dv/macros/fakeram_256x128.v, dv/macros/fakeram7_64x256.v, dv/macros/fakeregfile_128x64.v]
+   parameters: {WIDTH: 8, DEPTH: 1}
+   env: {FIFO_WIDTH: 8, FIFO_DEPTH: 1, FIFO_FORM: g_registers}
    test_module: test_fifo
-   python_path: [dv/unit/common, dv/model]
-   seed: 1
+   python_path: [dv/unit/common]
+   seed: 21
    group: unit
-   tags: [common]
+   random_init: true
+   tags: [common, fifo]
 
 3. Results
 ==========
