@@ -534,7 +534,7 @@ including an aborted one.
 ===========
 
 The SCL latency target is at most 1,200 cycles from the last LLR stored to the decision for
-N = 512, K = 164, L = 8, with BP off. The plan's split of that budget is: channel copy 32, f
+N = 512, K = 164, L = 8, with BP off. That budget is split as follows: channel copy 32, f
 and g steps 206, 124 splits at 4 cycles 496, leaf work 260, final selection and check 20,
 1,014 cycles in all. The occasion target is 48 candidates within 61,440 cycles.
 
