@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# summary.awk : line and branch figures per unit from merged LCOV data
+# summary.awk : line and branch coverage per unit from LCOV
 # ---------------------------------------------------------------------------
 # Variables: root (repository path with a trailing slash), target (percent),
 # files (RTL files expected), compiled (files that a passing run compiled)

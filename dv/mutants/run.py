@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ---------------------------------------------------------------------------
-# run.py : runs mutants of the table on copies of the repository
+# run.py : runs the table's mutants on repository copies
 # ---------------------------------------------------------------------------
 
 import argparse

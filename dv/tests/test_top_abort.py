@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# test_top_abort.py : abort-and-drain with bursts in flight and of an empty ring
+# test_top_abort.py : abort during bursts and of an empty ring
 # ---------------------------------------------------------------------------
 import cocotb
 

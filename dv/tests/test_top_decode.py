@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# test_top_decode.py : DCI and PBCH decoding at L = 1 and the phase poller
+# test_top_decode.py : DCI and PBCH at list size 1, phase poller
 # ---------------------------------------------------------------------------
 import cocotb
 

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# test_top_errors.py : field checks, a full completion ring, a record write error
+# test_top_errors.py : field checks, full completion ring, record write error
 # ---------------------------------------------------------------------------
 import cocotb
 from cocotbext.axi.constants import AxiResp

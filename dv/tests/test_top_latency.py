@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# test_top_latency.py : SCL latency at the top level, BP off and on
+# test_top_latency.py : top-level SCL latency, BP off and on
 # ---------------------------------------------------------------------------
 import dataclasses
 

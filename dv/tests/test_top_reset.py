@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# test_top_reset.py : reset in mid-traffic and the first access after it
+# test_top_reset.py : reset in mid-traffic, first access after it
 # ---------------------------------------------------------------------------
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge

@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_bsched.v : decode job scheduler for slots, BP and two SCL engines
+// tmg_bsched.v : decode scheduler for slots, BP and two SCL engines
 // ---------------------------------------------------------------------------
 `default_nettype none
 

@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// scl_chk.f : SCL engine checkers, with those of the sorter and CRC units
+// scl_chk.f : SCL engine, sorter and CRC unit checkers
 // ---------------------------------------------------------------------------
 +incdir+rtl/include
 -f rtl/sorter/sorter_chk.f

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# scl_ptr.sby : pointer memory no-alias proof, 4 paths and 3 stages
+# scl_ptr.sby : no-alias proof of the pointer memory
 # ---------------------------------------------------------------------------
 [tasks]
 prove

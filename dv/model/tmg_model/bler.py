@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# bler.py : DCI block error rate of the fixed and float decoders
+# bler.py : DCI BLER of the fixed and float decoders
 # ---------------------------------------------------------------------------
 """Block error rate of DCI on QPSK over AWGN for the bit-exact list decoder
 and the floating-point reference, and the SNR gap between them at a target

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# bp_list.py : BP list mode figures at the SCL BLER 1e-2 point
+# bp_list.py : BP list mode figures at SCL BLER 1e-2
 # ---------------------------------------------------------------------------
 """BP list mode of DCI with K = 64 (A = 40) on QPSK over AWGN, four RNTIs.
 

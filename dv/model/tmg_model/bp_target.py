@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# bp_target.py : BP resolution share at the SCL BLER 1e-3 point
+# bp_target.py : BP resolution share at SCL BLER 1e-3
 # ---------------------------------------------------------------------------
 """BP target of DCI with K = 64 (A = 40) on QPSK over AWGN.
 

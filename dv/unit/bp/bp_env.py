@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# bp_env.py : store, table and job drivers and model checks for tmg_bp
+# bp_env.py : tmg_bp bench drivers and model checks
 # ---------------------------------------------------------------------------
 """Drives tmg_bp from Python models of code construction and the LLR store,
 and checks every result and every iteration trace beat against the

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# front_env.py : clock, APB driver and client models for the front tests
+# front_env.py : clock, APB and client models for front tests
 # ---------------------------------------------------------------------------
 
 import random

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# front_spec.py : register map, layouts and field checks for the front tests
+# front_spec.py : register map, record layouts and field checks
 # ---------------------------------------------------------------------------
 """Values typed from the interface specification, sections 3, 4 and 6."""
 

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# scl_env.py : store, table and job drivers and model checks for tmg_scl
+# scl_env.py : tmg_scl bench drivers and model checks
 # ---------------------------------------------------------------------------
 """Drives tmg_scl from Python models of code construction and the LLR store,
 and checks every result and every list update against the bit-exact model."""
