@@ -96,8 +96,8 @@ R16   A weak PBCH with every LLR in [-1, +1]    High      The shift rounds symme
       and a BP shift of 2 gives an all-zero BP            magnitude, and an all-zero BP input
       input that decodes to the all-zero MIB              makes the pass a miss that goes to SCL
       and passes CRC24C.                                  with the unshifted LLRs.
-R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset value covers its  planned: BP unit test of the
-      cycles) is shorter than a legal                     engine's longest legal job              longest pass
+R17   The BP watchdog's reset value (4,096      Low       Each watchdog's reset value covers its  ``top_watchdog``
+      cycles) is shorter than a legal                     engine's longest legal job              ``bp_watchdog_longest_pass``
       63-iteration pass at N = 512, so that               (``WDOG_BP`` 0x02000); expiries are
       pass ends as a watchdog miss.                       counted in ``WDOG_EXP``, apart from
                                                           recheck mismatches.

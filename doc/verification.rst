@@ -95,7 +95,8 @@ T23   Top level: BP, occasions, UCI, store upsets,  ``top_*``             Record
       occasion target, latency, reset rule                                targets
 T24   Top level: SCL watchdog at acceptance and in  ``top_watchdog``      Records, ``WDOG_EXP``,
       mid-decode, one expiry then a decode, BP                            cause, reread LLRs
-      watchdog in mid-pass, UCI watchdog
+      watchdog in mid-pass, UCI watchdog, a
+      63-iteration BP pass under the reset limit
 T25   Top level: outcome cache upsets, corrected,   ``top_cache``         Records, ECC counts,
       uncorrectable, and a three-bit upset that                           ``ECC_FIRST``,
       the follower recheck catches                                        ``INTERNAL_ERR``, causes

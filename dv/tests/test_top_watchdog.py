@@ -14,7 +14,7 @@ from tb.env import TopTest, run
 from tb.probes import ReadWatch
 from tmg_model import bp, codecon, ratercv, scl_fixed
 from tmg_model.layout import (BP_RESOLVED, BP_WATCHDOG, ENGINE_NONE, ENGINE_SCL, RING_HP,
-                              RING_NP, Record)
+                              RING_NP, TYPE_DCI, Record)
 from test_top_uci import UciTest
 
 IRQ_RECORD = 1 << D.IRQ_RECORD_BIT
@@ -245,6 +245,93 @@ class BpWatchdogMidPass(WatchdogTest):
 
 
 # ===========================================================================
+# BP watchdog at its reset value
+# ===========================================================================
+def bp_iteration_cycles(log2n):
+    """Longest BP iteration of the specification, 2n (ceil(N/256) + 3)."""
+    return 2 * log2n * (-(-(1 << log2n) // 256) + 3)
+
+
+def full_bp_pass(make_job, settings):
+    """A job whose BP pass runs to its cap without resolving and that SCL
+    decodes, by the model."""
+    for _ in range(SEARCH_TRIES):
+        job = make_job()
+        desc = job.desc
+        llr = np.frombuffer(job.llr, dtype=np.int8).astype(np.int64)
+        llr6, _ = ratercv.recover(llr, desc.K, desc.N)
+        job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
+        tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
+        rntis = desc.job_rntis() if desc.type == TYPE_DCI else ()
+        result = bp.bp_decode(llr6, tables, rntis, settings=settings)
+        if result.cls == BP_RESOLVED or result.iters != settings.iter_cap:
+            continue
+        if scl_fixed.decode_scl(llr6, tables, 8, rntis, trace=False).found:
+            return job
+    raise AssertionError(f"no frame whose BP pass runs {settings.iter_cap} iterations and that "
+                         f"SCL decodes in {SEARCH_TRIES} tries")
+
+
+class BpWatchdogLongestPass(WatchdogTest):
+    """With WDOG_BP at its reset value, BP passes of 63 iterations at N = 512
+    (a DCI candidate and a PBCH job) run to the cap and go to SCL with
+    the model's class and count. No expiry is counted, and each pass lasts
+    at least 63 of the longest iterations."""
+
+    iterations = 63
+
+    async def scenario(self):
+        fw, jobs, env = self.fw, self.jobs, self.env
+        self.start_model()
+        await fw.setup(hp_size=8, np_size=4, cq_size=16, irq_enable=IRQ_RECORD | IRQ_WATCHDOG)
+        probe = EngineProbe(env.dut)
+        limit = await fw.read_reg(D.REG_WDOG_BP)
+        if limit != WDOG_DEFAULT:
+            raise AssertionError(f"WDOG_BP reads {limit:#x} after reset, expected "
+                                 f"{WDOG_DEFAULT:#x}")
+        await self.expect_expiries("after reset", False)
+
+        # early stops off, so only the cap ends each pass
+        await chosen_registers(fw, stable=0, osc=0, noprog=0)
+        cap = self.iterations
+        settings = dataclasses.replace(CHOSEN, iter_cap=cap, stable=0, osc=0, noprog=0)
+        fields = bp_fields(bp_iter=cap)
+        candidates = [full_bp_pass(lambda: jobs.dci(164, 864, log2n=9, list_log2=3,
+                                                    es_n0_db=-4.0,
+                                                    label="DCI N512 K164 at -4 dB",
+                                                    **fields), settings)]
+        pbch = [full_bp_pass(lambda: jobs.pbch(864, log2n=9, list_log2=3, es_n0_db=-9.5,
+                                               label="PBCH N512 at -9.5 dB", **fields),
+                             settings)]
+
+        taken = len(probe.bp_jobs)
+        await fw.submit(RING_HP, candidates)
+        await fw.submit(RING_NP, pbch)
+        for job in candidates + pbch:
+            record = entry_of(env, job).record
+            if record.engine != ENGINE_SCL or record.bp_iters != cap or \
+                    record.bp_class in (BP_RESOLVED, BP_WATCHDOG):
+                raise AssertionError(f"{job.label}: model engine {record.engine}, BP class "
+                                     f"{record.bp_class} after {record.bp_iters} iterations")
+        await fw.wait_records(100_000)
+
+        # pass lengths
+        passes = probe.bp_jobs[taken:]
+        if len(passes) != 2 or any(run.result is None for run in passes):
+            raise AssertionError(f"{len(passes)} BP jobs for two passes, results at "
+                                 f"{[run.result for run in passes]}")
+        least = cap * bp_iteration_cycles(9)
+        lengths = [run.result - run.accepted for run in passes]
+        self.logger.info(f"WDOG_BP {limit}: {cap}-iteration passes of {lengths} cycles, at "
+                         f"least {least} expected")
+        if min(lengths) < least:
+            raise AssertionError(f"BP passes of {lengths} cycles, shorter than {cap} iterations "
+                                 f"of {bp_iteration_cycles(9)} cycles")
+        await self.expect_expiries(f"{cap} iterations under WDOG_BP {limit}", False)
+        await env.finish()
+
+
+# ===========================================================================
 # UCI watchdog
 # ===========================================================================
 class UciWatchdog(UciTest):
@@ -297,6 +384,11 @@ async def scl_watchdog_once(dut):
 @cocotb.test()
 async def bp_watchdog_mid_pass(dut):
     await run(BpWatchdogMidPass)
+
+
+@cocotb.test()
+async def bp_watchdog_longest_pass(dut):
+    await run(BpWatchdogLongestPass)
 
 
 @cocotb.test()
