@@ -153,6 +153,12 @@ T45   Top level: occasion and carrier-aggregation   ``top_occasion_``     At mos
       candidate (design review R31)                 ``top_occasion_``     extra attempts reported
                                                     ``ca_list``
                                                     (``_s2``, ``_s3``)
+T47   Top level: PBCH and single-RNTI DCI slots     ``top_false_list``    Records and BP trace vs
+      that carry no codeword, weak (K or more                             model and the list-mode
+      small nonzero LLRs) or of AWGN far below the                        reference, no report
+      operating point, ``BP_LIST`` 0 and 3,
+      ``BP_SHIFT`` 0 to 2, each PBCH slot also
+      with BP off
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -212,6 +218,12 @@ load. That BP does not run again after an SCL store error is seen as one BP job 
 beat after the BP result, and a reload error resumes at its attempt when the trace holds each
 attempt once. The later-attempt watchdog case times the two attempts from the trace stamps of
 a first run and then sets ``WDOG_BP`` between them.
+
+T47 takes its slots from the sources of the model's weak-input sweep (``python3 -m
+tmg_model.far_weak`` in ``dv/model``) and, like T44, decodes one job at a time. A record that
+reports a payload for such a slot fails the test after every record has been compared with
+the model. The model reports the all-zero MIB for many of these PBCH slots, so the run is
+listed as a known issue with the sweep's figures.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the
