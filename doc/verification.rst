@@ -176,6 +176,12 @@ T46   Top level: random jobs in the BP list mode,   ``top_random_list_``  Scoreb
       registers written at idle and in flight,                            taken at BP acceptance,
       groups, UCI, aborts, store and cache upsets,                        every list-mode path
       both SCL engines, backpressure                                      reached
+T47   Top level: PBCH and single-RNTI DCI slots     ``top_false_list``    Records and BP trace vs
+      that carry no codeword, weak (K or more                             model and the list-mode
+      small nonzero LLRs) or of AWGN far below the                        reference, no report
+      operating point, ``BP_LIST`` 0 and 3,
+      ``BP_SHIFT`` 0 to 2, each PBCH slot also
+      with BP off
 T48   Top level: UCI jobs beside BP-off DCI         ``top_uci_regime``    D of 200 to 739 cycles,
       candidates of N = 128 and 256 that bring                            waits within the bounds
       each engine's SCL requests 200 to 740 cycles                        at that D, records vs
@@ -273,6 +279,12 @@ outcome-cache upset or a job on each side of a write in flight is missing. At it
 aborts the ring once the BP trace of T36 shows an extra attempt (``trace_attempt``) of a job
 that misses every attempt, and that job must complete ``ABORTED``, because it has no result
 yet.
+
+T47 takes its slots from the sources of the model's weak-input sweep (``python3 -m
+tmg_model.far_weak`` in ``dv/model``) and, like T44, decodes one job at a time. A record that
+reports a payload for such a slot fails the test after every record has been compared with
+the model. The model reports the all-zero MIB for many of these PBCH slots, so the run is
+listed as a known issue with the sweep's figures.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the
