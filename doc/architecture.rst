@@ -361,7 +361,8 @@ below the message limit, because clipped channel LLRs set the error floor. The r
 symmetric, so a shift of 2 maps +/-1 to 0 and a shift of 1 keeps them. When every shifted
 LLR of the codeword is 0 the pass ends at once as a miss (``BP_ITERS`` 0, class not run) and
 the job goes to SCL, which loads the unshifted LLRs, because an all-zero input decodes to the
-all-zero codeword and that passes the PBCH CRC.
+all-zero codeword and that passes the PBCH CRC. Weak inputs that keep some nonzero LLRs
+decide the same word, and the CRC test of section 7.4 fails it for PBCH.
 
 7.3 Schedule
 ------------
@@ -383,7 +384,8 @@ an information position (0 at a frozen position) and x_t(i) = 1 when L(n+1, i) +
 1. G-matrix test: u_t G_N equals x_t at every position.
 2. CRC test: with the info table of section 5.2, the parity p = constant XOR the columns of
    the payload bits of u_t that are 1 is compared with the parity bits that u_t carries. PBCH
-   passes when all 24 agree. A DCI RNTI r (index 0 to ``RNTI_CNT`` - 1) passes when bits 0 to
+   passes when all 24 agree and the K bits of u_t on the information positions are not all
+   0. A DCI RNTI r (index 0 to ``RNTI_CNT`` - 1) passes when bits 0 to
    7 agree and bit t of 8 to 23 agrees with p_t XOR RNTI_r[23 - t]. The test passes when some
    RNTI passes, and the matched RNTI is the lowest passing index.
 3. Flip count f_t: the number of information positions where u_t differs from u_(t-1). For t
@@ -455,6 +457,19 @@ Its false-report estimate, the distinct words whose CRC BP tested
 times R 2^-24, is at most 2.5e-8 a candidate of noise alone against the 2^-22 (2.4e-7)
 of BP's share, with four RNTIs at E = 108, 216 and 864 (``make far``, 20,000 candidates a
 point of each noise source).
+
+The qualifying tests do not stop the all-zero PBCH word. With few nonzero channel LLRs the
+check function gives L = 0 at every information position, so iterations 1 and 2 both decide
+the all-zero word, which is unchanged at t = 2 (or passes the G-matrix test) and passes
+CRC24C without leading ones or scrambling on any input. The CRC test therefore fails a PBCH word whose K information bits
+are all 0, in every attempt and termination mode, and the job goes on as after any CRC
+failure. SCL does not apply the rule, so a MIB whose encoded word is all zero (probability
+2^-32) is decoded by SCL. DCI needs no such rule, because its leading ones and RNTI
+scrambling make the all-zero word fail. The model's weak-input sweep (``python3 -m
+tmg_model.far_weak --short`` in ``dv/model``, 100 slots a source, BP_SHIFT 0 to 2, single
+pass and list mode) reports no PBCH slot with the rule, against 48 of 100 slots of K + 8
+values of +/-1 and +/-2 at BP_SHIFT 0 and 46 of 100 AWGN slots at -20 dB Es/N0 at
+BP_SHIFT 2 without it (single pass, ``TERM`` CRC).
 
 8. Memories
 ===========

@@ -605,6 +605,13 @@ determine K bits, and a decode of it could report a codeword that agrees with it
 construction, for example the all-zero PBCH codeword of a blanked occasion. An all-zero
 slot is empty.
 
+BP never counts a CRC pass of a PBCH word whose K decided information bits (payload and
+CRC) are all 0, and treats that word as one whose CRC failed, in every attempt and with
+every ``TERM``. The all-zero word passes CRC24C without leading ones on any input, and weak
+slots with K or more small nonzero LLRs decide it, so BP would otherwise report the all-zero
+MIB for them. SCL does not apply the rule, and a MIB whose encoded word is all zero is
+decoded by SCL.
+
 5.2 Records
 -----------
 

@@ -115,6 +115,8 @@ def _pass(ch, tables, rntis, settings):
         history.append(bits)
         g_pass = bp._transform_list(u) == x
         crc_pass = bp.crc_test(bits, tables, targets)
+        if tables.job_type != codecon.JOB_DCI and not any(bits):
+            crc_pass = 0
         trace.append(bp.BpIteration(t, u, x, flips, g_pass, crc_pass))
         rules.update(t, flips, repeats)
         cls = rules.decide(t, g_pass, crc_pass != 0, flips)

@@ -37,6 +37,7 @@ bind tmg_bp tmg_bp_chk u_bp_chk (
     .job_e(job_e),
     .job_list(job_list),
     .job_attempt(job_attempt),
+    .scrambled(scrambled_reg),
     .cfg_gate_flips(cfg_gate_flips),
     .cfg_gate_conv(cfg_gate_conv),
     .cfg_gate_osc(cfg_gate_osc),

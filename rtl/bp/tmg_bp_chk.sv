@@ -20,6 +20,7 @@ module tmg_bp_chk #(
     input logic [       13:0] job_e,
     input logic [        1:0] job_list,
     input logic [        1:0] job_attempt,
+    input logic               scrambled,
     input logic [        9:0] cfg_gate_flips,
     input logic               cfg_gate_conv,
     input logic               cfg_gate_osc,
@@ -218,6 +219,11 @@ module tmg_bp_chk #(
                    trace_valid && (trace_crc_pass != '0) &&
                    (trace_g_pass || ((trace_flips == '0) && (trace_iter > 6'd1))))
   else $error("iteration %0d resolved without a CRC pass and a second test", $sampled(trace_iter));
+
+  // The all-zero PBCH word passes its CRC on any input, so BP never counts it
+  a_pbch_not_zero :
+  assert property (@(posedge clk) res_valid && res_found && !scrambled |-> (res_payload != '0))
+  else $error("PBCH resolved with an all-zero payload");
 
   a_miss_empty :
   assert property (@(posedge clk)

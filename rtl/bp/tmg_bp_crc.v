@@ -221,6 +221,7 @@ module tmg_bp_crc (
   reg     [GROUPS*CRC24_W-1:0] partial;
   reg     [GROUPS*CRC24_W-1:0] partial_reg;
   reg                          s4_valid_reg;
+  reg                          s4_nonzero_reg;
   wire    [        PADDED-1:0] taken;
   integer                      entry;
   integer                      group;
@@ -256,7 +257,8 @@ module tmg_bp_crc (
 
   always @(posedge clk) begin
     if (s3_done_reg) begin
-      partial_reg <= partial;
+      partial_reg    <= partial;
+      s4_nonzero_reg <= |taken;
     end
   end
 
@@ -266,6 +268,7 @@ module tmg_bp_crc (
   reg [CRC24_W-1:0] syndrome;
   reg [CRC24_W-1:0] syndrome_reg;
   reg               s5_valid_reg;
+  reg               s5_nonzero_reg;
 
   always @(*) begin
     syndrome = constant;
@@ -284,7 +287,8 @@ module tmg_bp_crc (
 
   always @(posedge clk) begin
     if (s4_valid_reg) begin
-      syndrome_reg <= syndrome;
+      syndrome_reg   <= syndrome;
+      s5_nonzero_reg <= s4_nonzero_reg;
     end
   end
 
@@ -293,6 +297,8 @@ module tmg_bp_crc (
   // ===========================================================================
   // The syndrome is the computed parity XOR the received one, so DCI passes
   // RNTI r when the scrambled part of the syndrome equals RNTI r bit-reversed.
+  // PBCH fails on all-zero information bits, because its CRC has no leading
+  // ones or scrambling and that word passes whatever the channel held.
   reg  [RNTI_MAX-1:0] pass_reg;
   reg                 s6_valid_reg;
   wire [RNTI_MAX-1:0] pass;
@@ -308,7 +314,7 @@ module tmg_bp_crc (
       if (index == 0) begin : g_first
         assign pass[index] = scrambled ?
             ((rnti_cnt > index) && (syndrome_reg == {reversed, 8'h00})) :
-            (syndrome_reg == {CRC24_W{1'b0}});
+            ((syndrome_reg == {CRC24_W{1'b0}}) && s5_nonzero_reg);
       end else begin : g_other
         assign pass[index] = scrambled && (rnti_cnt > index) && (syndrome_reg == {reversed, 8'h00});
       end

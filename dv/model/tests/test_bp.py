@@ -493,6 +493,63 @@ def test_batch_decode_matches_scalar_for_pbch():
             assert np.array_equal(one.payload, payload[row])
 
 
+def weak_pbch_slots(tables, count, rng, values=(-2, -1, 1, 2), twos=0, extra=8):
+    """Slots of K + extra small values at received positions and no codeword,
+    with twos of them +/-2."""
+    data = np.zeros((count, tables.E), dtype=np.int64)
+    for row in range(count):
+        where = rng.choice(tables.N, tables.K + extra, replace=False)
+        picked = rng.choice(np.array(values), tables.K + extra)
+        picked[:twos] = 2 * rng.choice((-1, 1), twos)
+        data[row, where] = picked
+    slot, empty = ratercv.recover(data, tables.K, tables.N)
+    assert not empty.any()
+    return slot
+
+
+@pytest.mark.parametrize("term, shift, bp_list, ones", [(bp.TERM_CRC, 0, 0, False),
+                                                        (bp.TERM_CRC, 2, 0, False),
+                                                        (bp.TERM_BOTH, 2, 0, True),
+                                                        (bp.TERM_CRC, 2, 3, False)])
+def test_all_zero_pbch_word_never_counts(term, shift, bp_list, ones):
+    """The all-zero PBCH word passes CRC24C on any input, so its CRC test fails.
+
+    Weak slots decide it at iterations 1 and 2, where the rule before this
+    one resolved them as the all-zero MIB.
+    """
+    rng = np.random.default_rng(SEED + 45 + shift + 3 * term + bp_list)
+    tables = pbch_tables()
+    slot = weak_pbch_slots(tables, 8, rng, (-1, 1), 1) if ones else weak_pbch_slots(tables, 8, rng)
+    settings = bp.BpSettings(term=term, iter_cap=20, scale=14, shift=shift, stable=2, osc=2,
+                             noprog=5, bp_list=bp_list, amp=2, gate_flips=bp.FLIPS_MAX,
+                             gate_conv=1, gate_osc=1)
+    info = tables.info_positions
+    batch = bp.bp_decode_batch(slot, tables, settings=settings)
+    assert not batch.found.any()
+    zero_words = 0
+    for row in range(slot.shape[0]):
+        one = bp.bp_decode(slot[row], tables, settings=settings)
+        assert (one.cls, one.iters, one.found, one.extra) == (
+            batch.cls[row], batch.iters[row], batch.found[row], batch.extra[row])
+        for it in one.trace:
+            if not np.asarray(it.u)[info].any():
+                assert it.crc_pass == 0
+                second = it.g_pass or (it.t > 1 and it.flips == 0)
+                zero_words += second and (term == bp.TERM_CRC or it.g_pass)
+    assert zero_words > 0, "no all-zero word with its second test passed in the sample"
+
+
+def test_all_zero_word_rule_is_pbch_only():
+    """The all-zero info word passes the PBCH CRC equation and fails DCI's."""
+    pbch = pbch_tables()
+    zeros = [0] * pbch.K
+    assert int(pbch.constant) == 0
+    assert bp.zero_word(zeros, pbch) and bp.crc_test(zeros, pbch, [0]) == 0
+    dci = dci_tables(40, 216)
+    assert not bp.zero_word([0] * dci.K, dci)
+    assert int(dci.constant) != 0 and bp.crc_test([0] * dci.K, dci, [0]) == 0
+
+
 # ---------------------------------------------------------------------------
 # Reported payloads
 # ---------------------------------------------------------------------------

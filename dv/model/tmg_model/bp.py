@@ -293,8 +293,15 @@ def _targets(tables, rntis):
     return [0]
 
 
+def zero_word(info_bits, tables):
+    """A PBCH word of K zero bits, whose CRC passes on any input and never counts."""
+    return tables.job_type != JOB_DCI and not any(info_bits)
+
+
 def crc_test(info_bits, tables, targets):
     """Bit r set when RNTI r passes; info_bits in info-table order."""
+    if zero_word(info_bits, tables):
+        return 0
     parity = int(tables.constant)
     decided = 0
     for j, bit in enumerate(info_bits):
@@ -652,6 +659,8 @@ def _batch_pass(ch, tables, targets, rntis, settings, zero_rule):
         combined = ((bits.astype(np.int32) @ matrix) & 1).astype(np.int64)
         difference = constant ^ (combined @ weights)
         passes = difference[:, None] == targets[None, :]
+        if tables.job_type != JOB_DCI:
+            passes &= bits.any(axis=1)[:, None]
         crc_pass = passes.any(axis=1)
         lowest = np.argmax(passes, axis=1)
 

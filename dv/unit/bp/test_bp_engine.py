@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from bp_env import (JOB_DCI, JOB_PBCH, LOG2N_MAX, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND,
                     BpBench, check_cut_short, check_job, coverage, crc_lanes, dci_job,
                     iteration_bound, pbch_job, random_dci_job, random_settings, slot_job)
-from tmg_model import bp, bp_target, chains, channel, codecon, ratercv
+from tmg_model import bp, bp_target, chains, channel, codecon, far_weak, ratercv
 from tmg_model.construct import select_n
 from unit_harness import Watchdog
 
@@ -482,6 +482,64 @@ async def test_pbch(dut):
     watchdog.stop()
     assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
     assert jobs[0].expected.found and jobs[1].expected.found
+
+
+def zero_counted(job, attempts):
+    """The first beat of the given attempts whose word is all-zero information
+    bits that the CRC test would count (second test passed, and the G-matrix
+    test too outside TERM CRC)."""
+    info = [int(p) for p in job.tables.info_positions]
+    term = job.settings.term
+    for it in job.expected.trace:
+        if it.attempt not in attempts or any(it.u[p] for p in info):
+            continue
+        second = it.g_pass or (it.t > 1 and it.flips == 0)
+        if second and (term == bp.TERM_CRC or it.g_pass):
+            return it
+    return None
+
+
+# source, slot seed, settings, attempts with the word, attempts without it
+OPEN_LIST = dict(bp_list=3, amp=2, gate_flips=bp.FLIPS_MAX, gate_conv=1, gate_osc=1)
+ZERO_WORD_CASES = {
+    "weak K+8 shift0 crc": ("weak K+8", 1, dict(term=bp.TERM_CRC, shift=0), (0,), ()),
+    "weak K+8 shift1 crc": ("weak K+8", 2, dict(term=bp.TERM_CRC, shift=1), (0,), ()),
+    "weak one 2 shift2 both": ("weak K+8, one 2", 3, dict(term=bp.TERM_BOTH, shift=2), (0,), ()),
+    "awgn -20 dB shift2 crc": ("awgn -20.00 dB", 4, dict(term=bp.TERM_CRC, shift=2), (0,), ()),
+    "weak K+8 shift2 list": ("weak K+8", 11, dict(term=bp.TERM_CRC, shift=2, **OPEN_LIST),
+                             (1, 2, 3), (0,)),
+}
+
+
+def zero_word_job(rng, name, tries=12):
+    source, seed, fixed, having, lacking = ZERO_WORD_CASES[name]
+    settings = replace(bp_target.SETTINGS, **fixed)
+    data = far_weak.candidate_bytes("pbch", source, tries, np.random.default_rng(seed))
+    slots, empty = ratercv.recover(data, chains.PBCH_PAYLOAD + 24, 512)
+    for number in np.flatnonzero(~empty):
+        job = slot_job(rng, JOB_PBCH, 9, chains.PBCH_PAYLOAD + 24, chains.PBCH_E,
+                       slots[number], settings, name=f"{name} {number}")
+        if zero_counted(job, having) is not None and zero_counted(job, lacking) is None:
+            return job
+    raise AssertionError(f"{name}: no slot with a counted all-zero word in {tries}")
+
+
+@cocotb.test()
+async def test_pbch_zero_word(dut):
+    """Weak PBCH slots whose BP words include the all-zero word with its second
+    test passed: that word never counts, so no job resolves as the zero MIB."""
+    rng = np.random.default_rng(185)
+    bench = BpBench(dut, rng)
+    await bench.start()
+    jobs = [zero_word_job(rng, name) for name in ZERO_WORD_CASES]
+    for name, job in zip(ZERO_WORD_CASES, jobs):
+        step = zero_counted(job, ZERO_WORD_CASES[name][3])
+        assert step.crc_pass == 0, f"{job.name}: the all-zero word passed the CRC test"
+        assert not job.expected.found, f"{job.name}: the model resolved the job"
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 4 * len(jobs))
+    failures = await run_jobs(dut, bench, jobs)
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {len(jobs)} jobs differ from the model"
 
 
 # ---------------------------------------------------------------------------
