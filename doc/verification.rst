@@ -283,8 +283,11 @@ yet.
 T47 takes its slots from the sources of the model's weak-input sweep (``python3 -m
 tmg_model.far_weak`` in ``dv/model``) and, like T44, decodes one job at a time. A record that
 reports a payload for such a slot fails the test after every record has been compared with
-the model. The model reports the all-zero MIB for many of these PBCH slots, so the run is
-listed as a known issue with the sweep's figures.
+the model. BP does not count the CRC pass of an all-zero PBCH word (architecture document,
+section 7.4), so the model reports none of these slots. The PBCH tests still search for
+slots that the model reports, and they fail before a job is decoded, so the run is listed
+as a known issue until their search takes slots whose BP words include the all-zero word
+with its second test passed.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the
