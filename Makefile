@@ -62,6 +62,7 @@ help:
 	@echo "bp-list-study  ending statistics and every gate setting, each attempt run ungated"
 	@echo "far         false reports of DCI candidates of noise alone, CRC tests per candidate"
 	@echo "far-short   the same with fewer candidates (run by ci)"
+	@echo "far-weak    false reports of weak PBCH and DCI slots without a codeword"
 	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
 	@echo "bler-short  the same with fewer codewords (run by ci)"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -200,6 +201,16 @@ far:
 far-short:
 	@mkdir -p $(FAR_OUT)
 	$(call far_run,--short --jobs 2,far_short.txt)
+
+# PBCH and single-RNTI DCI slots that carry no codeword, weak (K or more small
+# nonzero LLRs) or of AWGN far below the operating point, through BP with and
+# without the list mode and through SCL with L = 4 and 8, over BP_SHIFT, seeds,
+# amplitudes and gates. The run fails on any report.
+.PHONY: far-weak
+far-weak:
+	@mkdir -p $(FAR_OUT)
+	cd dv/model && $(PYTHON) -m tmg_model.far_weak --short --jobs 2 > $(FAR_OUT)/far_weak.txt; \
+	  status=$$?; tail -30 $(FAR_OUT)/far_weak.txt; exit $$status
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model

@@ -284,10 +284,10 @@ T47 takes its slots from the sources of the model's weak-input sweep (``python3 
 tmg_model.far_weak`` in ``dv/model``) and, like T44, decodes one job at a time. A record that
 reports a payload for such a slot fails the test after every record has been compared with
 the model. BP does not count the CRC pass of an all-zero PBCH word (architecture document,
-section 7.4), so the model reports none of these slots. The PBCH tests still search for
-slots that the model reports, and they fail before a job is decoded, so the run is listed
-as a known issue until their search takes slots whose BP words include the all-zero word
-with its second test passed.
+section 7.4), so the model reports none of these slots. The PBCH tests take slots whose BP
+trace on the model decides the all-zero word with the test beside the CRC passed, at
+attempt 0 or first at an extra attempt, which BP reported before that rule. The trace up to
+that iteration does not depend on the rule.
 
 Which SCL engine decodes a job is free, so the scoreboard takes ``ENGINE`` 2 or 3 for a
 record that the model predicts with an SCL result, and every other field must equal the

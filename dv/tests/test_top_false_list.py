@@ -68,9 +68,10 @@ def slot_job(jobs, code, data, label, **fields):
     return job
 
 
-def search(jobs, code, source, registers, accept, what):
+def search(jobs, code, source, registers, accept, what, traced=None):
     """LLR bytes of one slot of a far_weak source whose batch BP outcome
-    passes accept(result, row). The test runs the reference on it again."""
+    passes accept(result, row) and, if given, whose traced BP pass passes
+    traced(result, tables). The test runs the reference on it again."""
     tables = far_weak.code_tables(code)
     rntis = (DCI_RNTI,) if tables.job_type == codecon.JOB_DCI else ()
     for _ in range(BATCH_TRIES):
@@ -78,17 +79,43 @@ def search(jobs, code, source, registers, accept, what):
         slot, empty = ratercv.recover(data, tables.K, tables.N)
         result = bp.bp_decode_batch(slot, tables, rntis, settings=registers)
         for row in range(BATCH):
-            if not empty[row] and accept(result, row):
+            if empty[row] or not accept(result, row):
+                continue
+            if traced is None or traced(bp.bp_decode(slot[row], tables, rntis,
+                                                     settings=registers), tables, registers):
                 return data[row]
     raise AssertionError(f"no {what} among {BATCH * BATCH_TRIES} slots of {code} {source}")
 
 
-def reported(result, row):
-    return bool(result.found[row])
-
-
 def missed(result, row):
     return not result.found[row] and result.cls[row] != bp.CLASS_NOT_RUN
+
+
+def counted_zero_words(trace, tables, registers):
+    """Iterations whose word is the all-zero PBCH word and passes the test
+    beside the CRC, so that a CRC pass of it would end the attempt. Such a
+    word passes the PBCH CRC whatever the slot holds. The trace up to the
+    first of them does not depend on the rule that leaves it uncounted."""
+    info = [int(position) for position in tables.info_positions]
+    found = []
+    for step in trace:
+        if any(step.u[position] for position in info):
+            continue
+        second = step.g_pass or (step.t > 1 and step.flips == 0)
+        if registers.term == TERM_BOTH:
+            second = second and step.g_pass
+        if second:
+            found.append(step)
+    return found
+
+
+def zero_word_at_first_attempt(result, tables, registers):
+    return any(step.attempt == 0 for step in counted_zero_words(result.trace, tables, registers))
+
+
+def zero_word_at_later_attempt(result, tables, registers):
+    attempts = {step.attempt for step in counted_zero_words(result.trace, tables, registers)}
+    return bool(attempts) and min(attempts) >= 1
 
 
 def record_text(record):
@@ -149,7 +176,9 @@ class WeakPbchSingle(FalseListTest):
     """PBCH slots that carry nothing, with K or more small nonzero LLRs
     (far_weak's weak sources) or of AWGN far below the PBCH operating point,
     with BP_LIST 0. For each source, BP_SHIFT and TERM one slot is taken that
-    the model reports and, where the model misses any, one that it misses.
+    the model would report without the all-zero PBCH word rule (an all-zero
+    word that passes the test beside the CRC) and, where the model misses
+    any other, one that it misses.
     Each goes to SCL with BP off as well. Records and traces must equal the model's, and no record
     may report a MIB."""
 
@@ -163,9 +192,11 @@ class WeakPbchSingle(FalseListTest):
             await chosen_registers(fw, shift=shift)
             registers = dataclasses.replace(CHOSEN, shift=shift, term=term)
             term_name = "CRC" if term == TERM_CRC else "BOTH"
-            kinds = [(reported, "model report")] + ([(missed, "model miss")] if with_miss else [])
-            for accept, kind in kinds:
-                data = search(jobs, "pbch", source, registers, accept, kind)
+            kinds = [(missed, zero_word_at_first_attempt, "all-zero word counted before the rule")]
+            if with_miss:
+                kinds.append((missed, None, "model miss"))
+            for accept, traced, kind in kinds:
+                data = search(jobs, "pbch", source, registers, accept, kind, traced)
                 job = slot_job(jobs, "pbch", data,
                                f"PBCH {source}, BP_SHIFT {shift}, TERM {term_name} ({kind})",
                                **bp_fields(bp_list=0, term=term))
@@ -177,9 +208,11 @@ class WeakPbchSingle(FalseListTest):
 
 class WeakPbchList(FalseListTest):
     """PBCH slots that carry nothing, with BP_LIST 3 and the list-mode
-    registers at reset, whose attempt 0 misses and whose later attempt the
-    model resolves. BP_EXTRA, the record and every trace beat must equal the
-    model's and the reference's, and no record may report a MIB."""
+    registers at reset, whose attempt 0 misses and whose later attempt
+    decides the all-zero word with the test beside the CRC passed, which
+    the list mode resolved before the all-zero PBCH word rule. BP_EXTRA, the
+    record and every trace beat must equal the model's and the reference's,
+    and no record may report a MIB."""
 
     async def scenario(self):
         fw, jobs, env = self.fw, self.jobs, self.env
@@ -191,15 +224,16 @@ class WeakPbchList(FalseListTest):
             registers = dataclasses.replace(CHOSEN, shift=shift)
             search_settings = dataclasses.replace(registers, bp_list=bp.LIST_MAX)
             data = search(jobs, "pbch", source, search_settings,
-                          lambda result, row: bool(result.found[row] and result.extra[row] >= 1),
-                          "report after an extra attempt")
+                          lambda result, row: bool(result.extra[row] >= 1),
+                          "all-zero word counted at an extra attempt before the rule",
+                          zero_word_at_later_attempt)
             job = slot_job(jobs, "pbch", data, f"PBCH {source}, BP_SHIFT {shift}, BP_LIST 3",
                            **bp_fields(bp_list=bp.LIST_MAX))
             outcome = bp_list.job_outcome(job, registers, bp_list.RESET)
-            if not (outcome.found and outcome.extra >= 1):
-                raise AssertionError(f"{job.label}: the reference ends after {outcome.extra} "
-                                     f"extra attempts, found {outcome.found}")
-            job.label += f" (resolved at attempt {outcome.extra})"
+            if outcome.extra < 1:
+                raise AssertionError(f"{job.label}: the reference ends after attempt 0")
+            job.label += (f" (all-zero word at an extra attempt, reference ends at attempt "
+                          f"{outcome.extra})")
             record = await self.decode(RING_NP, job, registers)
             if record.engine == ENGINE_BP and record.bp_extra != outcome.extra:
                 raise AssertionError(f"{job.label}: BP_EXTRA {record.bp_extra}")

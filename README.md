@@ -47,7 +47,7 @@ listed below.
 | Rate recovery (`rtl/ratercv`) | Puncturing, shortening and repetition, 6-bit saturating sums, linked combining, sub-block de-interleaving drain, count of nonzero received LLRs that marks a slot with fewer than K as empty |
 | Channel LLR store (`rtl/llr_store`) | 8 slots in a `fakeram_256x128`, SECDED (104, 96) per row, the drain and three loaders (BP, SCL0, SCL1) served round robin, injection of one or two bit flips |
 | Code construction (`rtl/codecon`) | Frozen set with rate-matching pre-freezing, DL input-bit interleaver, CRC columns, UCI tables to N = 1,024 with PC positions, tables for BP, SCL0, SCL1 and the UCI encoder, SCL builds first, then BP, then UCI, with a UCI request aged by two BP or four SCL builds taken ahead of them, so it waits for at most seven builds |
-| BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration, termination classes, final CRC check, watchdog, list mode (up to three extra attempts on the reloaded slot with a seeded perturbation that leaves punctured and shortened positions alone, started only after an ending that the gate allows) |
+| BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration and never for the all-zero PBCH word, termination classes, final CRC check, watchdog, list mode (up to three extra attempts on the reloaded slot with a seeded perturbation that leaves punctured and shortened positions alone, started only after an ending that the gate allows) |
 | SCL engines (`rtl/scl`, two instances) | List sizes 1 to 8, 64 PEs per path, pointer memory, Rate-0, Rate-1, repetition and SPC leaves, distributed-CRC dead marks (a killed path keeps its slot and its place in the sorts, so every CRC bit is a test, and the job ends when no path is alive), final CRC recheck, reported metric with the normalizations added back |
 | Sorter, CRC (`rtl/sorter`, `rtl/crc`) | 2-cycle 16-to-8 selection network; CRC24C, CRC11 and CRC6 with each remainder bit a flat XOR under masks picked by the beat length, per-path tracker with the dead marks, final check |
 | UCI encoder (`rtl/uci`) | CRC attach, segmentation with the filler bit, PC bits, polar transform to N = 1,024, sub-block interleaver, bit selection, triangular channel interleaver, 16-byte aligned output with strobes, watchdog |
@@ -116,8 +116,8 @@ The checks and targets are given in the following table.
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build before submission (the last full run's step was still running); release 1.2 gave 99.6 % of lines and 98.8 % of branches without the scheduler's unit runs | `make coverage` |
 | Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 62 rows: 56 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m70 after their lines changed or were drawn) | `make mutants-ci` (the table's statuses by `make mutants`) |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +0.2 ps at the layout estimate, +9.8 ps between registers; 1,652,999 cells | `make synth` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 64 rows: 58 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m72 after their lines changed or were drawn; m71 and m72 were written by hand for the all-zero PBCH rule, because the draw found no line of that change it could mutate) | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +3.6 ps at the layout estimate, +164.3 ps between registers; 1,655,279 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 986 s, netlist of this build's `make synth`) | `make gate` |
@@ -208,29 +208,32 @@ proof. The time of `make formal` is given with the last full run below.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,652,999 cells and
-233,899.4 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,655,279 cells and
+234,350.3 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
 `tools/README.rst`). It passes: the worst slack between registers at ideal
-clocks is +9.8 ps (`u_err.internal_reg[0]` to `u_err.internal_count_reg[30]`),
-and at the layout estimate +0.2 ps. The synthesis before the admission
-change of this build gave +17.1 ps and +0.8 ps. The first synthesis of this build failed
+clocks is +164.3 ps (`u_scl.g_lane[2].u_leaf.llr_reg[233]` to
+`u_scl.g_lane[2].u_leaf.quarter_reg[48]`), and at the layout estimate
++3.6 ps. The syntheses before the admission change and before the all-zero
+PBCH rule of this build gave +17.1 ps and +0.8 ps, and +9.8 ps and +0.2 ps. The first synthesis of this build failed
 between registers by 101.6 ps on the CRC calculators of the final checks
 (beat length to remainder through the chunk chain), and the second, with the
 held remainder advanced by every length and a length-free beat path, by
 112.7 ps on the same calculators (remainder through the chained shift
 steps). The calculator now forms every remainder bit as one flat XOR of
 remainder and beat bits under constant masks that the beat length picks, and
-the third synthesis passes, as does the fourth, after the admission change. The synthesis reports give no hierarchy, so cells
-and area per unit are those of the unit layouts below. The five worst paths
-at the estimate are listed in the following table.
+the third synthesis passes, as do the fourth and fifth, after the admission change and the all-zero PBCH rule. The synthesis reports give no hierarchy, so cells
+and area per unit are those of the unit layouts below. The estimate is
+reported for the top and for each module that the synthesis kept whole, with
+paths to and from a kept module's ports at its own budgets. The five worst
+paths at the estimate are listed in the following table.
 
 | Path | Slack at the estimate (ps) |
 |---|---|
-| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[131]` (final selection) | +0.2 |
-| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[99]` | +7.7 |
-| `u_scl1.g_lane[5].u_leaf.negative_reg[0]` to `u_scl1.g_lane[5].u_leaf.quarter_reg[0]` (leaf node) | +8.8 |
-| `u_scl1.u_tables.active_reg` to `u_scl1.u_final.payload_reg[125]` | +10.0 |
-| `rst_n` to `u_codecon.type_reg[0]` (synchronous reset) | +18.6 |
+| `negative_reg[8]` to the output `hard[8]` of the kept module `tmg_scl_leaf` (leaf node) | +3.6 |
+| `negative_reg[16]` to `hard[16]` of `tmg_scl_leaf` | +6.1 |
+| `negative_reg[24]` to `hard[24]` of `tmg_scl_leaf` | +6.3 |
+| `u_tables.active_reg` to `u_final.payload_reg[118]` of the kept module `tmg_scl` (final selection) | +7.0 |
+| `request_count_reg[4]` to the output `ld_req_row[4]` of `tmg_scl` (store load request) | +8.7 |
 
 ### Layout
 
@@ -264,7 +267,7 @@ not changed since.
 | `tmg_bsched` | whole | 14,308 | 1,790.1 | 430.53 | 40.49 | 722.74 | 18.63 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
 | `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 43,491 | 7,679.4 | 191.08 | 51.94 | 632.45 | 11.42 | 0 | 0 | proved |
-| `tmg_bp` | 32 elements, N up to 128 | 142,254 | 19,687.5 | 527.63 | 38.68 | 906.16 | 10.56 | 0 | 0 | proved |
+| `tmg_bp` | 32 elements, N up to 128 | 143,061 | 19,761.4 | 595.50 | 34.73 | 996.74 | 8.24 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 173,088 | 22,555.1 | 411.55 | 47.83 | 919.40 | 13.79 | 0 | 0 | proved |
 
 The command processor at its full size was also laid out whole in release
@@ -322,9 +325,9 @@ hang.
   list capacity of release 1.2 saw none at a similar rate. The report is
   candidate 149 of the work item with seed 494855465: one path alive at the
   end with the third RNTI, metric 511. The run's seed was not changed. `make far-short` (500 candidates a point) is what CI runs.
-- `make synth` passes with +0.2 ps at the layout estimate and +9.8 ps
+- `make synth` passes with +3.6 ps at the layout estimate and +164.3 ps
   between registers, short of the 150 ps margin that the review asked at
-  the estimate. The four syntheses of this build (`make synth`) differed by up to 100 ps
+  the estimate. The five syntheses of this build (`make synth`) differed by up to 150 ps
   on nearly equal RTL.
   The routed unit layouts are the sign-off, and every unit has positive
   setup and hold slack at both corners.
@@ -335,7 +338,7 @@ hang.
   touch that path). The layout built from that netlist passes with +191.08 ps
   of setup slack at WC, so `make pnr` passes, but `make synth-units` fails
   on this unit.
-- Hold slack at BC is thin on `tmg_bp` (+10.56 ps), `tmg_ratercv`
+- Hold slack at BC is thin on `tmg_bp` (+8.24 ps), `tmg_ratercv`
   (+9.42 ps) and `tmg_dma` (+11.09 ps), against 10 ps of hold uncertainty in
   the SDC. No DRC beyond the router's own count was run, as the kit has no
   sign-off deck. The CRC calculator was
@@ -479,10 +482,15 @@ hang.
   (`make test SELECT=top_ring_rate`). The checker property that no UCI job is offered without the
   encoder's ready relies on that ready staying high until the encoder takes
   the job, as `tmg_uci_enc` does.
-- The all-zero input rule of BP applies to the first attempt only, as the
-  specification states. A later attempt runs on an all-zero shifted input;
-  for PBCH that would decode the all-zero word, which passes the PBCH CRC. No
-  realistic input was found that reaches it (the empty-slot rule leaves at
-  least K nonzero LLRs, and the perturbation adds to them), so this is a
-  weakness found by reasoning, shown only with a constructed input in
-  `top_bp_list` `list_all_zero`.
+- BP reported the all-zero MIB for PBCH slots that carry no codeword but
+  hold K or more small nonzero LLRs, or AWGN far below the PBCH operating
+  point: with few nonzero LLRs BP decides the all-zero word, which qualifies
+  as unchanged and passes the PBCH CRC on any input. BP now never counts the
+  CRC pass of an all-zero PBCH word (architecture section 7.4), so such a
+  slot runs to its BP ending and goes to SCL, which reported none of them.
+  `make far-weak` (the model's weak-input sweep, 100 slots a point) reports
+  none, and `top_false_list` runs such slots at the top level. With the reset
+  gate (`CONV` 1) a weak PBCH slot in the list mode now takes 0.88 to 3.0
+  extra attempts on average on some weak sources, which costs BP time only.
+  The same rule covers a later list-mode attempt on an all-zero shifted
+  input, which no realistic input was found to reach.
