@@ -589,7 +589,8 @@ equal to the trace beats already given, also when an outcome was waiting to be r
 uncorrectable row and an all-zero input report 0 iterations. ``trace_u`` and ``trace_x`` are 0 at
 and past N, and ``trace_u`` is 0 at frozen positions. ``trace_crc_pass`` is the CRC test of the
 iteration's word before the rule that counts a pass only with a G-matrix pass or no flip, so a
-beat can show a pass in an iteration that goes on.
+beat can show a pass in an iteration that goes on. It is 0 for an all-zero PBCH word, which the
+CRC test fails.
 
 11.1 List mode
 --------------
