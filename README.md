@@ -120,7 +120,7 @@ The checks and targets are given in the following table.
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +3.6 ps at the layout estimate, +164.3 ps between registers; 1,655,279 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
-| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 986 s, netlist of this build's `make synth`) | `make gate` |
+| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,008 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
