@@ -141,6 +141,7 @@ The checks and targets are given in the following table.
 | Same, mean extra attempts of a noise-only candidate, E = 108, 216 and 864, 20,000 each | at most 0.25 | 0.142, 0.005 and 0.000 | `make bp-list` |
 | False reports with the BP list mode (`BP_LIST` = 3, reset registers) and SCL with L = 4 and L = 8, same candidates as above: BP's upper estimate a candidate | at most L R 2^-27 (1.2e-7 at L = 4) | at most 4.4e-8 (E = 108, uniform bytes, 0.63 extra attempts), 9.4e-9 for AWGN | `make far` |
 | Same, false reports seen | none | BP: 0 of 120,000 with each termination mode at L = 4 and at L = 8; SCL: the AWGN candidate at E = 864 that the single pass also reports, missed (known issues) | `make far` |
+| Slots without a codeword, PBCH and single-RNTI DCI at E = 108, 216 and 864, weak (K or more small nonzero LLRs) or AWGN far below the operating point, BP_SHIFT 0 to 2, BP single pass and list mode, SCL with L = 4 and 8, 100 slots at each of 3,420 points: reports | none | none (also none at the top level in `top_false_list`) | `make far-weak` |
 
 The BLER, BP and false-report figures were measured on the bit-exact model
 with the rules of this build. SCL's BLER 1e-3 point moved down by 0.66 dB at
