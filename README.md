@@ -112,11 +112,11 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 104 runs with 588 tests, 609 model self-checks and 38 header checks; all pass but the known-issue run `top_uci_wait_r30` (last full run below) | `make test` |
-| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | not measured on this build before submission (the last full run's step was still running); release 1.2 gave 99.6 % of lines and 98.8 % of branches without the scheduler's unit runs | `make coverage` |
-| Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | not merged on this build before submission; `top_false` alone hits every C26 bin that is not excluded and all of C27, and `top_bp_list` every bin of C43 to C45 | `make coverage` |
-| Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 2,017 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 64 rows: 58 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (each run once on this build, m31, m32, m50, m51 and m57 to m72 after their lines changed or were drawn; m71 and m72 were written by hand for the all-zero PBCH rule, because the draw found no line of that change it could mutate) | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Test runs, register header test and model self-checks | all pass | 110 runs with 604 tests, 642 model self-checks and 38 header checks; all pass but the known-issue runs `top_uci_wait_r30` and `top_uci_regime` (last full run below) | `make test` |
+| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,269 of 5,289) and 97.8 % of branches (7,863 of 8,036), 73 lines and 4 branches excluded; the lowest unit is `cmd` at 89.5 % of branches (1,042 of 1,164), below 90 % on its own (known issues) | `make coverage` |
+| Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | 196 of 196 bins hit, 15 excluded with reasons (the known-issue runs `top_uci_wait_r30` and `top_uci_regime` left out) | `make coverage` |
+| Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 978 s) | `make formal` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 64 rows: 58 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (all 64 run by the last full run; each run once on this build before it, m31, m32, m50, m51 and m57 to m72 after their lines changed or were drawn; m71 and m72 were written by hand for the all-zero PBCH rule, because the draw found no line of that change it could mutate) | `make mutants-ci` (the table's statuses by `make mutants`) |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +3.6 ps at the layout estimate, +164.3 ps between registers; 1,655,279 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (7 laid out on this build, 4 from releases 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
@@ -279,25 +279,24 @@ violation, proved equal to its RTL
 
 ### Last full run
 
-The last `.ci/run` on a clean clone of this build ran while three unit
-layouts, the gate-level run, occasion runs and an equivalence proof shared
-the 8-core machine, so its times are long. After it, mutant m64 was proved
-equivalent and marked so, m67 was marked killed (its run had been confirmed
-alone), and only the README changed otherwise. Its `make mutants-ci` and
-`make coverage` steps were still running when this build was submitted, so
-their figures are not given here, and the CI run of this submission runs
-every step again. The steps that finished are given below.
+The last `.ci/run` on a clean clone of this build ran while the whole-top
+synthesis's gate-level run and a model sweep shared the 8-core machine. Only
+the README and the unit port document changed after it. Its steps are given
+below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 647 |
-| `make elab` | pass | 12 |
-| `make test`: 104 runs, 588 tests, 609 model self-checks, 38 header checks | pass; `top_uci_wait_r30` failed as its known issue states | 1,653 |
-| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 521 |
-| `make bp-target-short` | pass | 140 |
-| `make bp-list-short` | known issue: the SCL share and the iteration count at E = 864 missed, every other target met | 468 |
-| `make far-short` | pass | 194 |
-| `make formal`: every task, the shipped-size completion-order proof in 1,632 s against its 1,800 s limit under this load | pass | 2,017 |
+| `make lint` | pass | 159 |
+| `make elab` | pass | 6 |
+| `make test`: 110 runs, 604 tests, 642 model self-checks, 38 header checks | pass; `top_uci_wait_r30` and `top_uci_regime` failed as their known issues state | 1,291 |
+| `make mutants-ci`: all 64 rows, 58 killed, 6 survived (m11, m12, m22, m53, m57, m64, each waived or proved equivalent), 0 errors | pass | 2,218 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 101 |
+| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 33 |
+| `make bp-list-short` | known issue: the SCL share at E = 216 and 864 and the iteration count at E = 864 missed, every other target met | 79 |
+| `make far-short` | pass | 40 |
+| `make formal`: every task, the shipped-size completion-order proof in 646 s | pass | 978 |
+| `make coverage`: lines 99.6 %, branches 97.8 %, 196 of 196 cover-point bins | pass | 1,506 |
+| `make ci` | pass | 3,509 |
 
 ## Reference code
 
@@ -365,6 +364,9 @@ hang.
   (`equiv_make`, `equiv_simple`, `equiv_induct`), not eqy or mcy: eqy split
   the scheduler into 9,941 partitions, which would take hours, and its
   partitioner crashed when asked to merge them.
+- Branch coverage of the command processor is 89.5 % on its own (1,042 of
+  1,164, `make coverage`), under 90 %, while the total over every unit is
+  97.8 %. Its uncovered branches were not examined in this build.
 - Line coverage includes three top-level runs (`top_random_s1`,
   `top_occasion`, `top_uci`); the other top-level runs are not built on the
   coverage simulator. The cover-point bins of an SCL job that ends with two
