@@ -94,7 +94,10 @@ up to `BP_LIST` (0 to 3) further BP attempts on the same slot with a seeded
 perturbation of the channel LLRs, each started only when the ending of the
 previous attempt passes a gate, before the job goes to SCL. The mode improves
 what BP alone decodes and does not shorten an occasion, so firmware sets it
-per job. Every unit of the specification is built and runs at the top level,
+per job. This build of release 1.4 also stops BP from reporting the all-zero
+PBCH word, which weak PBCH slots without a codeword reached, and holds a
+high-priority dispatch that the admission queue cannot yet take instead of
+losing it. Every unit of the specification is built and runs at the top level,
 and the sign-off table below gives each check of the release and each target
 of the specification with its figure from this build and the make target
 that measured it. Targets are the specification's. The known issues at the
