@@ -105,10 +105,12 @@ for puncturing, and k = j for shortening.
 4.2 Accumulation
 ----------------
 
-Each input byte is first saturated to the channel range, -31 to 31. The accumulator
-holds one channel LLR per circular-buffer position, starts at 0, and receives the
-primary buffer's LLRs for j = 0 to E - 1 in that order, then the linked buffer's in the
-same order. Every add saturates to -31 to 31, so the result depends on the arrival order.
+In mode 0 (descriptor ``QUANT`` 0) each input byte is first saturated to the channel
+range, -31 to 31. The accumulator holds one 10-bit value per circular-buffer position,
+starts at 0, and receives the primary buffer's LLRs for j = 0 to E - 1 in that order,
+then the linked buffer's in the same order. Every add saturates to -31 to 31, so the
+result depends on the arrival order. The adaptive mode uses the same accumulator and the
+same order with wider saturations (section 4.5).
 The accumulator has 16 banks, and position k lies in bank k mod 16. A 16-byte beat is
 rotated so that LLR j goes to bank k(j) mod 16, so one beat writes each bank at most once.
 
@@ -120,19 +122,53 @@ TS 38.212 section 5.4.1.1 into the job's store slot in codeword order: codeword 
 d receives accumulator position k where d = J(k), J(k) = P(floor(32k/N)) N/32 + (k mod
 N/32). A position never written gets 0 when punctured (k < N - E) and +31 when shortened
 (k >= E). For N up to 256 two positions of one 16-LLR store row can fall in one bank, so
-the drain takes up to two cycles per row.
+the drain takes up to two cycles per row. In mode 0 the drain writes each accumulator value
+as it is, and in the adaptive mode after the gain of section 4.5.
 
 4.4 Empty slots
 ---------------
 
 Rate recovery counts the nonzero LLRs of the slot at the received positions, which are
 every position for repetition, k >= N - E for puncturing and k < E for shortening. The
-count is taken on the final accumulator values, after the saturating sums and the linked
-buffer, so a repeated LLR that sums to 0 does not count. A slot with fewer than K nonzero
+count is taken on the final 6-bit values that the drain writes, after the saturating sums,
+the linked buffer and, in the adaptive mode, the gain, so a repeated LLR that sums to 0 and
+a sum that the gain rounds to 0 do not count. A slot with fewer than K nonzero
 received LLRs is empty. An empty slot completes as not found without a BP or SCL decode,
 and an all-zero slot is one case of it. Fewer than K nonzero values cannot determine K
 bits, and a decoder would return a word that agrees with them by construction, which for
 PBCH can be a valid codeword such as all zeros.
+
+4.5 Adaptive mode
+-----------------
+
+With ``QUANT`` 1 each input byte is saturated to -127 to 127 (so -128 reads as -127) and
+added to the accumulator with saturation to -511 to 511 at every add, in the order of
+section 4.2, so the result depends on that order exactly as in mode 0. Summed without
+saturation, four bytes of +127 from the primary buffer and then +127 and three bytes of
+-127 from the linked buffer at one position would give 254; with the saturation at every
+add they give 511 - 381 = 130.
+
+From the same beats rate recovery sums the magnitudes of the saturated bytes, S over every
+received byte of the job (primary and linked), into 21 bits, which holds 2 x 8,192 x 127.
+The decoders see one sum per position, so the mean is taken per received position,
+P = min(E, N). After the last byte and before the first drain row, the shift is chosen as
+
+   s = the largest j in {-2, ..., +4} with 4S >= P M 2^(j + 2), or -2 when none holds,
+
+with M the ``QUANT_M`` value sampled at the job's start. The comparisons are exact in
+integers and use one product P M. Whenever s lies inside its range, the mean magnitude per
+received position after the gain, S / (P 2^s), lies in [M, 2M).
+
+At the drain every accumulator value v becomes the channel LLR
+
+   c = sat31(sign(v) ((|v| + r) >> s)),   r = 2^(s - 1) for s > 0 and r = 0 for s = 0,
+
+   c = sat31(v 2^-s) for s < 0,
+
+where sat31 saturates to -31 to 31. The rounding is the symmetric rule of BP's input shift
+(section 7.2), so a value and its negation give opposite LLRs. Punctured positions get 0
+and shortened positions +31 under every shift. The record reports s in ``Q_SHIFT``, and SCL's
+``METRIC`` is in units of these channel LLRs.
 
 5. Code construction
 ====================

@@ -206,6 +206,7 @@ Address    Name              Access  Reset        Description
 0x0C0      ``BP_AMP``        RW      0x2          BP list-mode perturbation amplitude (section 3.9)
 0x0C4      ``BP_SEED``       RW      0xACE1       BP list-mode generator seed (section 3.9)
 0x0C8      ``BP_GATE``       RW      0x30004      Gate of an extra BP attempt (section 3.9)
+0x0D0      ``QUANT_M``       RW      0x8          Target magnitude M of the adaptive mode (section 3.10)
 =========  ================  ======  ===========  ==========================================
 
 Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
@@ -439,7 +440,9 @@ Register     Bits   Field      Reset   Description
 ===========  =====  =========  ======  ======================================================
 
 The engine samples these registers, like ``BP_SHIFT`` and the thresholds, when it accepts a
-job, and every attempt of the job uses the values of that moment.
+job, and every attempt of the job uses the values of that moment. Firmware writes them only
+while no decode job is in flight. Which jobs a write at another time reaches is free, so a
+retried job can run other attempts than its first pass.
 
 **Attempts.** After attempt a ends with class converged, oscillation or unconverged, attempt
 a + 1 starts when a is below ``BP_LIST`` and the gate allows it, that is when the class is
@@ -484,6 +487,44 @@ the descriptor's K, the 24 CRC bits included. The reset values were chosen on th
 model, and the architecture document (*Temagami-FEC architecture*, section 7) gives the
 reasons for the distribution, the gate and these values.
 
+3.10 Adaptive LLR quantization
+------------------------------
+
+The ``QUANT`` bit of a DCI or PBCH descriptor (section 4.1) selects how rate recovery turns
+the job's LLR bytes into 6-bit channel LLRs. With ``QUANT`` 0 each byte is saturated to -31
+to +31 and every sum is saturated to the same range. With ``QUANT`` 1 (the adaptive mode)
+rate recovery keeps more range while it accumulates, estimates the mean LLR magnitude of the
+job from the bytes themselves and applies a power-of-two gain 2^-s to the sums, with s from
+-2 (gain 4) to +4 (gain 1/16), so that the mean magnitude per received position after the
+gain lies near the target M. The bit-exact rule is given in the architecture document
+(*Temagami-FEC architecture*, section 4), and its outline follows.
+
+* Each byte is saturated to -127 to +127, so -128 reads as -127, and added to the 10-bit
+  accumulator of its circular-buffer position, saturating to -511 to +511 at every add, in
+  the order of mode 0 (the primary buffer in rate-matching order, then the linked buffer).
+* S is the sum of the magnitudes of every saturated byte of the job, primary and linked,
+  and P = min(E, N) is the number of received positions.
+* s is the largest j from -2 to +4 for which 4S >= P M 2^(j + 2), and -2 when none holds.
+* A sum v becomes sign(v) ((|v| + 2^(s-1)) >> s) for s > 0, v for s = 0 and v 2^-s for
+  s < 0, saturated to -31 to +31. Punctured positions get 0 and shortened positions +31.
+* The empty-slot rule of section 5.1 counts the final 6-bit values, so a sum that the gain
+  rounds to 0 is not counted.
+
+The fields of ``QUANT_M`` are given in the following table.
+
+===========  =====  =====  ======  =========================================================
+Register     Bits   Field  Reset   Description
+===========  =====  =====  ======  =========================================================
+``QUANT_M``  4:0    ``M``  8       Target mean magnitude per received position, 0 to 31
+===========  =====  =====  ======  =========================================================
+
+With M = 0 every comparison holds and s is +4. Rate recovery samples ``QUANT_M`` when it
+starts a job's accumulation. Firmware writes it only while no decode job is in flight, and
+which jobs a write at another time reaches is free. A job retried from memory therefore reads
+the same bytes with the same M and chooses the same s. The shift that a job used is reported
+in the record's ``Q_SHIFT`` field (section 6.1). UCI jobs ignore ``QUANT``. The reset value of
+M was chosen on the bit-exact model (architecture document, section 4.6).
+
 4. Descriptors
 ==============
 
@@ -500,6 +541,7 @@ Word   Bits      Field           Description
 0      4         ``OCC_START``   First descriptor of a blind-search occasion
 0      5         ``LINK``        Combine with the linked buffer at ``LINK_ADDR``
 0      6         ``BP_EN``       Run the BP pass first
+0      7         ``QUANT``       Adaptive LLR quantization (section 3.10), DCI and PBCH
 0      9:8       ``TERM``        BP termination: 0 G-matrix, 1 CRC, 2 both, 3 reserved
 0      11:10     ``LIST``        log2 of the list size (L = 1, 2, 4, 8)
 0      15:12     ``LOG2N``       log2 of the mother code length N
@@ -642,8 +684,8 @@ The first descriptor of an occasion has ``OCC_START`` and the number of candidat
 descriptor once visible. When the start descriptor is fetched and passes its checks, the
 block reads all ``OCC_CNT`` descriptors of the occasion once (the scan) and forms the decode
 groups before the first candidate is processed. Candidates whose ``IN_ADDR``, ``CCE``,
-``AGG``, ``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE``, ``TERM``
-and ``BP_LIST`` are equal form one group, whose RNTIs are the union of the members' RNTIs. A candidate whose
+``AGG``, ``LOG2N``, ``K``, ``E``, ``LIST``, ``BP_EN``, ``BP_ITER``, ``BP_SCALE``, ``TERM``,
+``BP_LIST`` and ``QUANT`` are equal form one group, whose RNTIs are the union of the members' RNTIs. A candidate whose
 RNTIs would bring the union past four distinct values starts a new group with the same key,
 and later candidates of that key join the newest group. The first member in ring order
 leads. Linked candidates, descriptors that fail a field check or whose scan read fails, and
@@ -653,12 +695,12 @@ or its read fails, the rest of the occasion is processed ungrouped in ring order
 The leader is decoded with the union of RNTIs, and its matched RNTI is the lowest passing
 index of the union in ring order of first appearance. A follower is not decoded: its record
 copies the group's outcome (``STATUS`` ``OK`` or ``NOT_FOUND``, ``ENGINE``, ``BP_ITERS``,
-``BP_CLASS``, ``BP_EXTRA``, ``RETRIED``, ``METRIC`` and ``PAYLOAD``) with ``FOLLOWER`` set and ``LEADER``
+``BP_CLASS``, ``BP_EXTRA``, ``RETRIED``, ``METRIC``, ``Q_SHIFT`` and ``PAYLOAD``) with ``FOLLOWER`` set and ``LEADER``
 holding the leader's ring index. Every member's record, the leader's included, reports
 ``FOUND`` only when the matched RNTI is in its own list, with ``RNTI_IDX`` its index in its
 own list (the lowest index where it appears); otherwise it reports ``NOT_FOUND`` with
 ``RNTI``, ``RNTI_IDX`` and ``PAYLOAD`` 0. A filtered record keeps ``ENGINE``, ``BP_ITERS``,
-``BP_CLASS``, ``BP_EXTRA``, ``RETRIED`` and ``METRIC`` of the outcome.
+``BP_CLASS``, ``BP_EXTRA``, ``RETRIED``, ``METRIC`` and ``Q_SHIFT`` of the outcome.
 
 A follower is decoded as a job of its own, with its own RNTIs and ``FOLLOWER`` 0, when its
 leader has no decode outcome (the leader's record has any status other than ``OK`` and
@@ -828,6 +870,8 @@ Word   Bits      Field            Description
 2      13        ``RETRIED``      The job was retried after a store error or watchdog
 2      23:14     ``METRIC``       Path metric of the reported SCL path, saturated
 2      25:24     ``BP_EXTRA``     Extra BP attempts run, 0 to 3 (section 3.9)
+2      29:26     ``Q_SHIFT``      Shift s of the adaptive mode, two's complement -2 to +4
+                                  (section 3.10)
 3      9:0       ``LEADER``       Ring index of the group leader (followers)
 3..7   31:16...  ``PAYLOAD``      Payload a_0 to a_(A-1): record bits 112 to 255,
                                   a_i at record bit 112 + i (byte 14 + i/8, bit i mod 8)
@@ -836,7 +880,11 @@ Word   Bits      Field            Description
 Fields that do not apply are 0. A record without ``FOUND`` has ``RNTI``, ``RNTI_IDX`` and
 ``PAYLOAD`` 0, payload bits at and above A are 0, and ``METRIC`` is 0 unless SCL reported
 the payload. ``METRIC`` is the reported path's metric with every normalization offset of
-its decode added back, saturated at 1023. ``ENGINE`` is 0 when a decode job ended outside
+its decode added back, saturated at 1023. It is in units of the job's 6-bit channel LLRs, so
+in the adaptive mode it includes the gain 2^-s. ``Q_SHIFT`` is the shift s that rate recovery
+chose for a job with ``QUANT`` 1, and it is given in every record with ``STATUS`` ``OK`` or
+``NOT_FOUND`` of such a job, an empty slot's included. It is 0 for a job with ``QUANT`` 0,
+for a UCI job and in every record with another status. ``ENGINE`` is 0 when a decode job ended outside
 an engine (a read error or an empty slot), and in every record of a UCI job, a rejected
 descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the last
 attempt of the job's finished BP pass, and ``BP_EXTRA`` is the number of that attempt, which

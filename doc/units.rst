@@ -37,6 +37,7 @@ full byte addresses, ``*_size`` entry counts.
    output [BP_SEED_W-1:0]   bp_seed            // BP_SEED
    output [BP_FLIPS_W-1:0]  bp_gate_flips      // BP_GATE.FLIPS
    output                   bp_gate_conv, bp_gate_osc   // BP_GATE.CONV, BP_GATE.OSC
+   output [QUANT_M_W-1:0]   quant_m            // QUANT_M.M, to rate recovery
    output [19:0]            wdog_bp, wdog_scl, wdog_uci
    output [SCL_EN_W-1:0]    scl_enable         // SCL_EN, never 2'b00
    output [31:0]            ecc_inject
@@ -210,11 +211,13 @@ The scheduler's ports are given in the following listing.
    output [E_W-1:0]         rr_start_e
    output [LOG2N_W-1:0]     rr_start_log2n
    output [K_W-1:0]         rr_start_k
+   output                   rr_start_quant     // descriptor QUANT of a DCI or PBCH job
    input                    rr_done_valid
    output                   rr_done_ready
    input  [SLOT_W-1:0]      rr_done_slot
    input  [1:0]             rr_done_err        // AXI response code
    input                    rr_done_all_zero   // empty slot, completes as not found
+   input  [Q_SHIFT_W-1:0]   rr_done_q_shift    // shift s, 0 in mode 0
    // code construction
    output                   cc_req_valid
    input                    cc_req_ready
@@ -262,6 +265,7 @@ The rate-recovery unit's ports are given in the following listing.
 .. code-block:: verilog
 
    // start and done: the rr_* signals of tmg_bsched, directions reversed
+   input  [QUANT_M_W-1:0]   quant_m            // QUANT_M, sampled with each start
    // LLR read client (RD_CLIENT_LLR)
    output                   llr_rd_req_valid
    input                    llr_rd_req_ready
@@ -280,8 +284,12 @@ The rate-recovery unit's ports are given in the following listing.
    output [ROW_DATA_W-1:0]  st_wr_data
 
 ``rr_done_all_zero`` is set when fewer than K LLRs of the slot are nonzero at the positions that
-are neither punctured nor shortened, counted after the saturating repetition and linked sums as
-the drain writes the rows, so an all-zero slot is included.
+are neither punctured nor shortened, counted on the final 6-bit values as the drain writes the
+rows (after the saturating repetition and linked sums and the gain of the adaptive mode), so an
+all-zero slot is included. ``rr_done_q_shift`` is the shift s of a job started with
+``rr_start_quant`` 1, valid with ``rr_done_valid`` (also after a read error, when it is 0), and
+0 for a job started with ``rr_start_quant`` 0. The scheduler carries it into the result bus
+(``Q_Q_SHIFT_LSB``) of a job whose status is ``OK`` or ``NOT_FOUND``, and 0 otherwise.
 
 7. tmg_llr_store
 ================

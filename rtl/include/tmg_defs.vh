@@ -73,6 +73,17 @@ localparam integer BP_ITER_W        = 6;
 localparam integer BP_SCALE_W       = 5;
 localparam integer BP_CLASS_W       = 3;
 
+// Adaptive quantization (QUANT 1)
+localparam integer QUANT_BYTE_MAX   = 127;      // byte saturation, adaptive mode
+localparam integer ACC_W            = 10;       // accumulator, -511..511
+localparam integer ACC_MAX          = 511;
+localparam integer MAG_SUM_W        = 21;       // S, sum of byte magnitudes of a job
+localparam integer Q_SHIFT_W        = 4;        // shift s, two's complement
+localparam integer Q_SHIFT_MIN      = -2;
+localparam integer Q_SHIFT_MAX      = 4;
+localparam integer QUANT_M_W        = 5;        // QUANT_M.M
+localparam [QUANT_M_W-1:0] QUANT_M_RESET = 5'd8;
+
 // ===========================================================================
 // Channel LLR store
 // ===========================================================================
@@ -111,6 +122,7 @@ localparam integer D_TYPE_LSB       = 0;    localparam integer D_TYPE_W      = 4
 localparam integer D_OCC_START_BIT  = 4;
 localparam integer D_LINK_BIT       = 5;
 localparam integer D_BP_EN_BIT      = 6;
+localparam integer D_QUANT_BIT      = 7;
 localparam integer D_TERM_LSB       = 8;    localparam integer D_TERM_W      = 2;
 localparam integer D_LIST_LSB       = 10;   localparam integer D_LIST_W      = 2;
 localparam integer D_LOG2N_LSB      = 12;   localparam integer D_LOG2N_W     = 4;
@@ -170,6 +182,7 @@ localparam integer R_BP_CLASS_LSB   = 10;
 localparam integer R_RETRIED_BIT    = 13;
 localparam integer R_METRIC_LSB     = 14;
 localparam integer R_BP_EXTRA_LSB   = 24;   localparam integer R_BP_EXTRA_W  = 2;
+localparam integer R_Q_SHIFT_LSB    = 26;   localparam integer R_Q_SHIFT_W   = 4;
 // word 3 and up
 localparam integer R_LEADER_LSB     = 96;   // record bit position
 localparam integer R_PAYLOAD_LSB    = 112;  // record bit position, 144 bits
@@ -259,6 +272,7 @@ localparam [11:0] REG_WDOG_EXP      = 12'h0B4;
 localparam [11:0] REG_BP_AMP        = 12'h0C0;
 localparam [11:0] REG_BP_SEED       = 12'h0C4;
 localparam [11:0] REG_BP_GATE       = 12'h0C8;
+localparam [11:0] REG_QUANT_M       = 12'h0D0;
 
 localparam [31:0] ID_VALUE          = 32'h544D_4701;
 
@@ -319,7 +333,8 @@ localparam integer J_LINK_ADDR_LSB  = 182;                      // 40
 localparam integer J_OUT_ADDR_LSB   = 222;                      // 40
 localparam integer J_INDEX_LSB      = 262;                      // 10, ring index
 localparam integer J_BP_LIST_LSB    = 272;                      // 2
-localparam integer JOB_W            = 274;
+localparam integer J_QUANT_LSB      = 274;                      // 1
+localparam integer JOB_W            = 275;
 
 // ===========================================================================
 // Internal result bus (scheduler and encoder to command processor)
@@ -339,7 +354,8 @@ localparam integer Q_METRIC_LSB     = 45;                       // 10
 localparam integer Q_LEADER_LSB     = 55;                       // 10
 localparam integer Q_PAYLOAD_LSB    = 65;                       // 144
 localparam integer Q_BP_EXTRA_LSB   = 209;                      // 2
-localparam integer RESULT_W         = 211;
+localparam integer Q_Q_SHIFT_LSB    = 211;                      // 4
+localparam integer RESULT_W         = 215;
 
 // ===========================================================================
 // Code tables (code construction to engines)
