@@ -12,7 +12,9 @@ allows; a testbench matches records by ring and sequence number.
 
 A decode job with BP_EN runs the BP pass first when the build has the BP
 engine (unit "bp"), with the BP registers as written, read at the job's
-start; BP_LIST above 0 adds the attempts of the list mode. Timing is not modelled:
+start; BP_LIST above 0 adds the attempts of the list mode. QUANT selects the
+adaptive rate recovery of a DCI or PBCH job, with QUANT_M read at the job's
+start, and the record reports its shift in Q_SHIFT. Timing is not modelled:
 a BP watchdog expiry is predicted only for a limit of 0, and abort outcomes
 are left to the testbench. An SCL result is given ENGINE 2 (SCL0). Which SCL
 engine decodes a job is free, so a testbench also takes 3 (SCL1) for it.
@@ -65,6 +67,10 @@ REG_WDOG_EXP = 0x0B4
 REG_BP_AMP = 0x0C0
 REG_BP_SEED = 0x0C4
 REG_BP_GATE = 0x0C8
+REG_QUANT_M = 0x0D0
+
+QUANT_M_MASK = 0x1F
+QUANT_M_RESET = ratercv.TARGET_RESET
 
 BP_GATE_FLIPS_MASK = 0x3FF
 BP_GATE_CONV_BIT = 16
@@ -114,6 +120,7 @@ UNIT_REGS = {
     REG_BP_AMP:     (bp.RESET_AMP,  0x1F,    "bp"),
     REG_BP_SEED:    (bp.RESET_SEED, 0xFFFF,  "bp"),
     REG_BP_GATE:    (BP_GATE_RESET, 0x303FF, "bp"),
+    REG_QUANT_M:    (QUANT_M_RESET, QUANT_M_MASK, "ratercv"),
 }
 READ_ONLY_COUNTERS = (REG_ECC_CORR, REG_ECC_UNCORR, REG_ECC_FIRST)
 
@@ -158,6 +165,7 @@ class JobOutcome:
     bp_iters: int = 0
     bp_extra: int = 0
     retried: int = 0
+    q_shift: int = 0
     scl: object = None
     bp: object = None
 
@@ -438,6 +446,10 @@ class BlockModel:
                 response = fault
         return self.memory.read(address, length), response
 
+    def quant_target(self):
+        """M of the adaptive mode, as rate recovery samples it at a job's start."""
+        return self.unit_values[REG_QUANT_M] & QUANT_M_MASK
+
     def bp_settings(self, desc):
         values = self.unit_values
         gate = values[REG_BP_GATE]
@@ -496,9 +508,10 @@ class BlockModel:
         primary = np.frombuffer(data, dtype=np.int8).astype(np.int64)
         if linked is not None:
             linked = np.frombuffer(linked, dtype=np.int8).astype(np.int64)
-        llr6, empty = ratercv.recover(primary, desc.K, desc.N, linked)
+        llr6, empty, q_shift = ratercv.recover(primary, desc.K, desc.N, linked, quant=desc.quant,
+                                               target=self.quant_target(), with_shift=True)
         if empty:
-            return JobOutcome(status=ST_NOT_FOUND)
+            return JobOutcome(status=ST_NOT_FOUND, q_shift=q_shift)
 
         job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
         tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
@@ -514,7 +527,7 @@ class BlockModel:
                 return JobOutcome(status=ST_OK, found=True, rnti=rnti, engine=ENGINE_BP,
                                   payload=tuple(int(b) for b in bp_result.payload),
                                   bp_class=bp_class, bp_iters=bp_iters, bp_extra=bp_extra,
-                                  bp=bp_result)
+                                  q_shift=q_shift, bp=bp_result)
 
         # SCL, with the unshifted LLRs
         result = scl_fixed.decode_scl(llr6, tables, desc.list_size, rntis, trace=False)
@@ -522,12 +535,13 @@ class BlockModel:
             self._count_internal()
         if not result.found:
             return JobOutcome(status=ST_NOT_FOUND, engine=ENGINE_SCL, bp_class=bp_class,
-                              bp_iters=bp_iters, bp_extra=bp_extra, scl=result, bp=bp_result)
+                              bp_iters=bp_iters, bp_extra=bp_extra, q_shift=q_shift, scl=result,
+                              bp=bp_result)
         rnti = rntis[result.rnti_index] if desc.type == TYPE_DCI else 0
         return JobOutcome(status=ST_OK, found=True, rnti=rnti, metric=result.metric,
                           engine=ENGINE_SCL, payload=tuple(int(b) for b in result.payload),
-                          bp_class=bp_class, bp_iters=bp_iters, bp_extra=bp_extra, scl=result,
-                          bp=bp_result)
+                          bp_class=bp_class, bp_iters=bp_iters, bp_extra=bp_extra,
+                          q_shift=q_shift, scl=result, bp=bp_result)
 
     def encode(self, desc, result):
         """Status of one UCI job; its output image goes to memory when the write succeeds."""
@@ -555,6 +569,7 @@ class BlockModel:
         record.bp_iters = outcome.bp_iters
         record.bp_extra = outcome.bp_extra
         record.retried = outcome.retried
+        record.q_shift = outcome.q_shift if outcome.decided else 0
         own = desc.job_rntis() if desc.type == TYPE_DCI else []
         matched = outcome.found and (desc.type != TYPE_DCI or outcome.rnti in own)
         if outcome.found and not matched:
@@ -710,7 +725,7 @@ def unique(values):
 
 def group_key(desc):
     return (desc.in_addr, desc.cce, desc.agg, desc.log2n, desc.K, desc.E, desc.list_log2,
-            desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term, desc.bp_list)
+            desc.bp_en, desc.bp_iter, desc.bp_scale, desc.term, desc.bp_list, desc.quant)
 
 
 

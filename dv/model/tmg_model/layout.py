@@ -69,10 +69,16 @@ ST_ABORTED = 0x40
 
 RECORD_PAYLOAD_LSB = 112
 RECORD_PAYLOAD_BITS = 144
+Q_SHIFT_BITS = 4
+Q_SHIFT_MASK = (1 << Q_SHIFT_BITS) - 1
 
 
 def _bits(word, lsb, width):
     return (word >> lsb) & ((1 << width) - 1)
+
+
+def _signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 def _address(low, high):
@@ -88,6 +94,7 @@ class Descriptor:
     occ_start: int = 0
     link: int = 0
     bp_en: int = 0
+    quant: int = 0
     term: int = TERM_CRC
     list_log2: int = 3
     log2n: int = 9
@@ -124,7 +131,7 @@ class Descriptor:
     def pack(self):
         words = [0] * 16
         words[0] = ((self.type & 0xF) | (self.occ_start & 1) << 4 | (self.link & 1) << 5
-                    | (self.bp_en & 1) << 6 | (self.term & 3) << 8
+                    | (self.bp_en & 1) << 6 | (self.quant & 1) << 7 | (self.term & 3) << 8
                     | (self.list_log2 & 3) << 10 | (self.log2n & 0xF) << 12
                     | (self.tag & 0xFFFF) << 16)
         words[1] = (self.K & 0x7FF) | (self.E & 0x3FFF) << 16
@@ -146,7 +153,8 @@ class Descriptor:
         return cls(
             type=_bits(words[0], 0, 4), occ_start=_bits(words[0], 4, 1),
             link=_bits(words[0], 5, 1), bp_en=_bits(words[0], 6, 1),
-            term=_bits(words[0], 8, 2), list_log2=_bits(words[0], 10, 2),
+            quant=_bits(words[0], 7, 1), term=_bits(words[0], 8, 2),
+            list_log2=_bits(words[0], 10, 2),
             log2n=_bits(words[0], 12, 4), tag=_bits(words[0], 16, 16),
             K=_bits(words[1], 0, 11), E=_bits(words[1], 16, 14),
             bp_iter=_bits(words[2], 0, 6), bp_list=_bits(words[2], 6, 2),
@@ -179,6 +187,7 @@ class Record:
     retried: int = 0
     metric: int = 0
     bp_extra: int = 0
+    q_shift: int = 0
     leader: int = 0
     payload: tuple = ()
     phase: int = 0
@@ -191,7 +200,8 @@ class Record:
         value |= ((self.seq & 0xFFFF) | (self.rnti & 0xFFFF) << 16) << 32
         value |= ((self.rnti_idx & 3) | (self.engine & 3) << 2 | (self.bp_iters & 0x3F) << 4
                   | (self.bp_class & 7) << 10 | (self.retried & 1) << 13
-                  | (self.metric & 0x3FF) << 14 | (self.bp_extra & 3) << 24) << 64
+                  | (self.metric & 0x3FF) << 14 | (self.bp_extra & 3) << 24
+                  | (self.q_shift & Q_SHIFT_MASK) << 26) << 64
         value |= (self.leader & 0x3FF) << 96
         for i, bit in enumerate(self.payload):
             value |= (int(bit) & 1) << (RECORD_PAYLOAD_LSB + i)
@@ -208,6 +218,7 @@ class Record:
             bp_iters=_bits(value, 68, 6), bp_class=_bits(value, 74, 3),
             retried=_bits(value, 77, 1), metric=_bits(value, 78, 10),
             bp_extra=_bits(value, 88, 2),
+            q_shift=_signed(_bits(value, 90, Q_SHIFT_BITS), Q_SHIFT_BITS),
             leader=_bits(value, 96, 10),
             payload=tuple(_bits(value, RECORD_PAYLOAD_LSB + i, 1) for i in range(payload_bits)))
 
