@@ -6,6 +6,7 @@
 module tmg_ratercv (
     clk,
     rst_n,
+    quant_m,
     rr_start_valid,
     rr_start_ready,
     rr_start_slot,
@@ -15,11 +16,13 @@ module tmg_ratercv (
     rr_start_e,
     rr_start_log2n,
     rr_start_k,
+    rr_start_quant,
     rr_done_valid,
     rr_done_ready,
     rr_done_slot,
     rr_done_err,
     rr_done_all_zero,
+    rr_done_q_shift,
     llr_rd_req_valid,
     llr_rd_req_ready,
     llr_rd_req_addr,
@@ -45,6 +48,18 @@ module tmg_ratercv (
   localparam integer N_W = 10;
   localparam [POS_W-1:0] POS_BEAT = 9'd16;
   localparam [E_W-1:0] BYTES_BEAT = 14'd16;
+  localparam integer MAG_W = IN_LLR_W - 1;
+  localparam integer QUADS = ROW_LLRS / 4;
+  localparam integer QUAD_SUM_W = MAG_W + 2;
+  localparam integer BEAT_SUM_W = QUAD_SUM_W + 2;
+  localparam integer PRODUCT_W = N_W + QUANT_M_W;
+  localparam integer THRESHOLDS = Q_SHIFT_MAX - Q_SHIFT_MIN;
+  localparam integer COMPARE_W = MAG_SUM_W + 2;
+  localparam [Q_SHIFT_W-1:0] Q_SHIFT_LOWEST = Q_SHIFT_MIN[Q_SHIFT_W-1:0];
+  localparam [IN_LLR_W-1:0] BYTE_MIN = 8'h80;
+  localparam [IN_LLR_W-1:0] BYTE_LOW = 8'h81;
+  localparam [IN_LLR_W-1:0] NARROW_HIGH = 8'sd31;
+  localparam [IN_LLR_W-1:0] NARROW_LOW = -8'sd31;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_SETUP = 3'd1;
@@ -55,6 +70,7 @@ module tmg_ratercv (
 
   input wire clk;
   input wire rst_n;
+  input wire [QUANT_M_W-1:0] quant_m;
 
   // Job start and completion
   input wire rr_start_valid;
@@ -66,11 +82,13 @@ module tmg_ratercv (
   input wire [E_W-1:0] rr_start_e;
   input wire [LOG2N_W-1:0] rr_start_log2n;
   input wire [K_W-1:0] rr_start_k;
+  input wire rr_start_quant;
   output wire rr_done_valid;
   input wire rr_done_ready;
   output wire [SLOT_W-1:0] rr_done_slot;
   output wire [1:0] rr_done_err;
   output wire rr_done_all_zero;
+  output wire [Q_SHIFT_W-1:0] rr_done_q_shift;
 
   // LLR read client
   output wire llr_rd_req_valid;
@@ -102,6 +120,8 @@ module tmg_ratercv (
   reg  [    E_W-1:0] e_reg;
   reg  [LOG2N_W-1:0] log2n_reg;
   reg  [    K_W-1:0] k_reg;
+  reg                quant_reg;
+  reg  [QUANT_M_W-1:0] target_reg;
   wire               start;
 
   assign start = rr_start_valid && rr_start_ready;
@@ -115,6 +135,8 @@ module tmg_ratercv (
       e_reg         <= rr_start_e;
       log2n_reg     <= rr_start_log2n;
       k_reg         <= rr_start_k;
+      quant_reg     <= rr_start_quant;
+      target_reg    <= quant_m;
     end
   end
 
@@ -227,27 +249,40 @@ module tmg_ratercv (
   // ===========================================================================
   // Stage A: saturated beat
   // ===========================================================================
+  // Bytes saturate to -31..31 in mode 0 and to -127..127 in the adaptive
+  // mode. The magnitudes of the enabled lanes feed the magnitude sum.
   reg                          in_valid_reg;
-  reg     [BANKS*CH_LLR_W-1:0] in_llr_reg;
+  reg     [BANKS*IN_LLR_W-1:0] in_llr_reg;
+  reg     [   BANKS*MAG_W-1:0] in_magnitude_reg;
   reg     [         BANKS-1:0] in_lane_en_reg;
   reg     [     ACC_ROW_W-1:0] in_row_reg;
   reg     [     ACC_ROW_W-1:0] in_row_wrap_reg;
-  reg     [BANKS*CH_LLR_W-1:0] in_llr_next;
+  reg     [BANKS*IN_LLR_W-1:0] in_llr_next;
+  reg     [   BANKS*MAG_W-1:0] in_magnitude_next;
   reg     [         BANKS-1:0] in_lane_en_next;
   reg     [      IN_LLR_W-1:0] in_byte;
+  reg     [      IN_LLR_W-1:0] in_wide;
+  reg     [         MAG_W-1:0] in_negated;
   integer                      lane;
 
   always @* begin
     for (lane = 0; lane < BANKS; lane = lane + 1) begin
       in_byte = llr_rd_rsp_data[IN_LLR_W*lane+:IN_LLR_W];
-      if ($signed(in_byte) > $signed(8'sd31)) begin
-        in_llr_next[CH_LLR_W*lane+:CH_LLR_W] = 6'sd31;
-      end else if ($signed(in_byte) < $signed(-8'sd31)) begin
-        in_llr_next[CH_LLR_W*lane+:CH_LLR_W] = -6'sd31;
+      in_wide = (in_byte == BYTE_MIN) ? BYTE_LOW : in_byte;
+      in_negated = -in_wide[MAG_W-1:0];
+      if (quant_reg) begin
+        in_llr_next[IN_LLR_W*lane+:IN_LLR_W] = in_wide;
+      end else if ($signed(in_byte) > $signed(NARROW_HIGH)) begin
+        in_llr_next[IN_LLR_W*lane+:IN_LLR_W] = NARROW_HIGH;
+      end else if ($signed(in_byte) < $signed(NARROW_LOW)) begin
+        in_llr_next[IN_LLR_W*lane+:IN_LLR_W] = NARROW_LOW;
       end else begin
-        in_llr_next[CH_LLR_W*lane+:CH_LLR_W] = in_byte[CH_LLR_W-1:0];
+        in_llr_next[IN_LLR_W*lane+:IN_LLR_W] = in_byte;
       end
       in_lane_en_next[lane] = (remaining_reg > lane[E_W-1:0]);
+      in_magnitude_next[MAG_W*lane+:MAG_W] =
+          !in_lane_en_next[lane] ? {MAG_W{1'b0}} :
+          in_wide[IN_LLR_W-1] ? in_negated : in_wide[MAG_W-1:0];
     end
   end
 
@@ -261,10 +296,11 @@ module tmg_ratercv (
 
   always @(posedge clk) begin
     if (beat) begin
-      in_llr_reg      <= in_llr_next;
-      in_lane_en_reg  <= in_lane_en_next;
-      in_row_reg      <= position_reg[POS_W-1:4];
-      in_row_wrap_reg <= (position_reg[POS_W-1:4] + 1'b1) & row_mask_reg;
+      in_llr_reg       <= in_llr_next;
+      in_magnitude_reg <= in_magnitude_next;
+      in_lane_en_reg   <= in_lane_en_next;
+      in_row_reg       <= position_reg[POS_W-1:4];
+      in_row_wrap_reg  <= (position_reg[POS_W-1:4] + 1'b1) & row_mask_reg;
     end
   end
 
@@ -275,9 +311,9 @@ module tmg_ratercv (
   // the lanes that spill into the next accumulator row.
   reg                           bank_valid_reg;
   reg     [          BANKS-1:0] bank_en_reg;
-  reg     [ BANKS*CH_LLR_W-1:0] bank_llr_reg;
+  reg     [ BANKS*IN_LLR_W-1:0] bank_llr_reg;
   reg     [          BANKS-1:0] bank_en_next;
-  reg     [ BANKS*CH_LLR_W-1:0] bank_llr_next;
+  reg     [ BANKS*IN_LLR_W-1:0] bank_llr_next;
   reg     [BANKS*ACC_ROW_W-1:0] bank_row_next;
   reg     [         BANK_W-1:0] bank_lane;
   wire    [         BANK_W-1:0] rotation;
@@ -289,7 +325,7 @@ module tmg_ratercv (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_lane = bank[BANK_W-1:0] - rotation;
       bank_en_next[bank] = in_valid_reg && in_lane_en_reg[bank_lane];
-      bank_llr_next[CH_LLR_W*bank+:CH_LLR_W] = in_llr_reg[CH_LLR_W*bank_lane+:CH_LLR_W];
+      bank_llr_next[IN_LLR_W*bank+:IN_LLR_W] = in_llr_reg[IN_LLR_W*bank_lane+:IN_LLR_W];
       bank_row_next[ACC_ROW_W*bank+:ACC_ROW_W] =
           (bank[BANK_W-1:0] < rotation) ? in_row_wrap_reg : in_row_reg;
     end
@@ -319,7 +355,7 @@ module tmg_ratercv (
   // the read-add-write path.
   reg  [BANKS*ACC_ROW_W-1:0] acc_row_reg;
   wire [BANKS*ACC_ROW_W-1:0] drain_row_next;
-  wire [ BANKS*CH_LLR_W-1:0] acc_llr;
+  wire [    BANKS*ACC_W-1:0] acc_llr;
   wire [          BANKS-1:0] acc_written;
 
   always @(posedge clk) begin
@@ -334,12 +370,117 @@ module tmg_ratercv (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (start),
+      .wide      (quant_reg),
       .row       (acc_row_reg),
       .add_en    (bank_en_reg),
       .add_llr   (bank_llr_reg),
       .rd_llr    (acc_llr),
       .rd_written(acc_written)
   );
+
+  // ===========================================================================
+  // Magnitude sum
+  // ===========================================================================
+  // S settles one cycle after the accumulator and the shift two cycles later.
+  // The drain reads its first accumulator row five cycles after its start at
+  // the earliest, so the drain never waits for the shift.
+  reg                             quad_valid_reg;
+  reg     [QUADS*QUAD_SUM_W-1:0] quad_sum_reg;
+  reg     [QUADS*QUAD_SUM_W-1:0] quad_sum_next;
+  reg                             beat_sum_valid_reg;
+  reg     [      BEAT_SUM_W-1:0] beat_sum_reg;
+  reg     [      BEAT_SUM_W-1:0] beat_sum_next;
+  reg     [       MAG_SUM_W-1:0] magnitude_sum_reg;
+  integer                         quad;
+  integer                         member;
+
+  always @* begin
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      quad_sum_next[QUAD_SUM_W*quad+:QUAD_SUM_W] = {QUAD_SUM_W{1'b0}};
+      for (member = 0; member < 4; member = member + 1) begin
+        quad_sum_next[QUAD_SUM_W*quad+:QUAD_SUM_W] =
+            quad_sum_next[QUAD_SUM_W*quad+:QUAD_SUM_W] +
+            {{(QUAD_SUM_W - MAG_W) {1'b0}}, in_magnitude_reg[MAG_W*(4*quad+member)+:MAG_W]};
+      end
+    end
+    beat_sum_next = {BEAT_SUM_W{1'b0}};
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      beat_sum_next = beat_sum_next +
+          {{(BEAT_SUM_W - QUAD_SUM_W) {1'b0}}, quad_sum_reg[QUAD_SUM_W*quad+:QUAD_SUM_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quad_valid_reg     <= 1'b0;
+      beat_sum_valid_reg <= 1'b0;
+    end else begin
+      quad_valid_reg     <= in_valid_reg;
+      beat_sum_valid_reg <= quad_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      quad_sum_reg <= quad_sum_next;
+    end
+    if (quad_valid_reg) begin
+      beat_sum_reg <= beat_sum_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      magnitude_sum_reg <= {MAG_SUM_W{1'b0}};
+    end else if (beat_sum_valid_reg) begin
+      magnitude_sum_reg <= magnitude_sum_reg + {{(MAG_SUM_W - BEAT_SUM_W) {1'b0}}, beat_sum_reg};
+    end
+  end
+
+  // ===========================================================================
+  // Shift choice
+  // ===========================================================================
+  // P = min(E, N) and M are known at the start, so the product P M is ready
+  // long before the last beat. Bit i of above_reg is set when 4S >= P M
+  // 2^(i + 1). A set bit implies every lower one, so the shift is the count
+  // of set bits less two.
+  reg  [  PRODUCT_W-1:0] product_reg;
+  reg  [        N_W-1:0] positions_reg;
+  reg  [ THRESHOLDS-1:0] above_reg;
+  reg  [ THRESHOLDS-1:0] above_next;
+  reg  [  Q_SHIFT_W-1:0] shift_reg;
+  reg  [  Q_SHIFT_W-1:0] shift_next;
+  wire [COMPARE_W-1:0] scaled_sum;
+  integer                threshold;
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_SETUP) begin
+      positions_reg <= repetition ? n_value : e_reg[N_W-1:0];
+    end
+    product_reg <= {{(PRODUCT_W - N_W) {1'b0}}, positions_reg} *
+        {{(PRODUCT_W - QUANT_M_W) {1'b0}}, target_reg};
+  end
+
+  assign scaled_sum = {magnitude_sum_reg, 2'b00};
+
+  always @* begin
+    for (threshold = 0; threshold < THRESHOLDS; threshold = threshold + 1) begin
+      above_next[threshold] =
+          (scaled_sum >= ({{(COMPARE_W - PRODUCT_W) {1'b0}}, product_reg} << (threshold + 1)));
+    end
+    shift_next = Q_SHIFT_LOWEST;
+    for (threshold = 0; threshold < THRESHOLDS; threshold = threshold + 1) begin
+      shift_next = shift_next + {{(Q_SHIFT_W - 1) {1'b0}}, above_reg[threshold]};
+    end
+    if (!quant_reg) begin
+      shift_next = {Q_SHIFT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    above_reg <= above_next;
+    shift_reg <= shift_next;
+  end
 
   // ===========================================================================
   // Drain
@@ -357,6 +498,7 @@ module tmg_ratercv (
       .start        (drain_start),
       .log2n        (log2n_reg),
       .fill         (fill_reg),
+      .shift        (shift_reg),
       .acc_row_next (drain_row_next),
       .acc_data     (acc_llr),
       .acc_written  (acc_written),
@@ -438,6 +580,7 @@ module tmg_ratercv (
   assign rr_done_slot     = slot_reg;
   assign rr_done_err      = err_reg;
   assign rr_done_all_zero = empty_reg && (err_reg == AXI_RESP_OKAY);
+  assign rr_done_q_shift  = (err_reg == AXI_RESP_OKAY) ? shift_reg : {Q_SHIFT_W{1'b0}};
 
 endmodule
 

@@ -4,6 +4,7 @@
 bind tmg_ratercv tmg_ratercv_chk u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .quant_m           (quant_m),
     .rr_start_valid    (rr_start_valid),
     .rr_start_ready    (rr_start_ready),
     .rr_start_slot     (rr_start_slot),
@@ -13,11 +14,13 @@ bind tmg_ratercv tmg_ratercv_chk u_chk (
     .rr_start_e        (rr_start_e),
     .rr_start_log2n    (rr_start_log2n),
     .rr_start_k        (rr_start_k),
+    .rr_start_quant    (rr_start_quant),
     .rr_done_valid     (rr_done_valid),
     .rr_done_ready     (rr_done_ready),
     .rr_done_slot      (rr_done_slot),
     .rr_done_err       (rr_done_err),
     .rr_done_all_zero  (rr_done_all_zero),
+    .rr_done_q_shift   (rr_done_q_shift),
     .llr_rd_req_valid  (llr_rd_req_valid),
     .llr_rd_req_ready  (llr_rd_req_ready),
     .llr_rd_req_addr   (llr_rd_req_addr),
@@ -38,9 +41,15 @@ bind tmg_ratercv tmg_ratercv_chk u_chk (
     .rotation          (rotation),
     .bank_valid_reg    (bank_valid_reg),
     .bank_en_reg       (bank_en_reg),
+    .bank_llr_reg      (bank_llr_reg),
     .acc_row_reg       (acc_row_reg),
     .row_mask_reg      (row_mask_reg),
-    .drain_nonzero     (drain_nonzero)
+    .drain_nonzero     (drain_nonzero),
+    .quant_reg         (quant_reg),
+    .acc_llr           (acc_llr),
+    .acc_written       (acc_written),
+    .magnitude_sum_reg (magnitude_sum_reg),
+    .shift_reg         (shift_reg)
 );
 
 bind tmg_ratercv_drain tmg_ratercv_drain_chk u_chk (
@@ -48,6 +57,8 @@ bind tmg_ratercv_drain tmg_ratercv_drain_chk u_chk (
     .rst_n           (rst_n),
     .start           (start),
     .log2n           (log2n),
+    .shift           (shift),
+    .data_valid_reg  (data_valid_reg),
     .lane_valid_reg  (lane_valid_reg),
     .lane_row_reg    (lane_row_reg),
     .lane_last_reg   (lane_last_reg),

@@ -6,6 +6,7 @@
 module tmg_ratercv_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic [ 4:0] quant_m,
     input logic        rr_start_valid,
     input logic        rr_start_ready,
     input logic [ 2:0] rr_start_slot,
@@ -15,11 +16,13 @@ module tmg_ratercv_chk (
     input logic [13:0] rr_start_e,
     input logic [ 3:0] rr_start_log2n,
     input logic [10:0] rr_start_k,
+    input logic        rr_start_quant,
     input logic        rr_done_valid,
     input logic        rr_done_ready,
     input logic [ 2:0] rr_done_slot,
     input logic [ 1:0] rr_done_err,
     input logic        rr_done_all_zero,
+    input logic [ 3:0] rr_done_q_shift,
     input logic        llr_rd_req_valid,
     input logic        llr_rd_req_ready,
     input logic [39:0] llr_rd_req_addr,
@@ -40,9 +43,15 @@ module tmg_ratercv_chk (
     input logic [ 3:0] rotation,
     input logic        bank_valid_reg,
     input logic [15:0] bank_en_reg,
+    input logic [127:0] bank_llr_reg,
     input logic [79:0] acc_row_reg,
     input logic [ 4:0] row_mask_reg,
-    input logic [ 9:0] drain_nonzero
+    input logic [ 9:0] drain_nonzero,
+    input logic        quant_reg,
+    input logic [159:0] acc_llr,
+    input logic [15:0] acc_written,
+    input logic [20:0] magnitude_sum_reg,
+    input logic [ 3:0] shift_reg
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -79,14 +88,14 @@ module tmg_ratercv_chk (
     rst_n && rr_start_valid && !rr_start_ready |=> rr_start_valid &&
       $stable(
       {rr_start_slot, rr_start_in_addr, rr_start_link, rr_start_link_addr,
-               rr_start_e, rr_start_log2n, rr_start_k}
+               rr_start_e, rr_start_log2n, rr_start_k, rr_start_quant}
   ));
 
   a_done_hold :
   assert property (disable iff (!checking)
     rst_n && rr_done_valid && !rr_done_ready |=> rr_done_valid &&
       $stable(
-      {rr_done_slot, rr_done_err, rr_done_all_zero}
+      {rr_done_slot, rr_done_err, rr_done_all_zero, rr_done_q_shift}
   ));
 
   a_request_hold :
@@ -147,6 +156,21 @@ module tmg_ratercv_chk (
       bank_en_reg[bank] |-> acc_row_reg[5*bank+:5] <= row_mask_reg);
   end
 
+  // Saturated bytes and accumulator values stay in the ranges of the mode
+  function automatic logic in_range(input int value, input int limit);
+    return value >= -limit && value <= limit;
+  endfunction
+
+  for (genvar bank = 0; bank < 16; bank++) begin : g_range
+    a_byte_range :
+    assert property (disable iff (!checking) bank_en_reg[bank] |->
+      in_range(int'($signed(bank_llr_reg[8*bank+:8])), quant_reg ? 127 : 31));
+
+    a_acc_range :
+    assert property (disable iff (!checking) acc_written[bank] |->
+      in_range(int'($signed(acc_llr[10*bank+:10])), quant_reg ? 511 : 31));
+  end
+
   a_no_write_in_drain :
   assert property (disable iff (!checking) !(bank_valid_reg && state_reg == STATE_DRAIN));
 
@@ -163,6 +187,19 @@ module tmg_ratercv_chk (
       next_row <= next_row + 1;
     end
   end
+
+  // Channel LLRs never take -32
+  function automatic logic row_in_range(input logic [95:0] data);
+    for (int lane = 0; lane < 16; lane++) begin
+      if (data[6*lane+:6] == 6'h20) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_row_range :
+  assert property (disable iff (!checking) st_wr_valid |-> row_in_range(st_wr_data));
 
   a_row_order :
   assert property (disable iff (!checking) st_wr_valid |-> st_wr_row == 5'(next_row));
@@ -232,5 +269,55 @@ module tmg_ratercv_chk (
   a_no_empty_on_error :
   assert property (disable iff (!checking)
     rr_done_valid && (rr_done_err != 2'b00) |-> !rr_done_all_zero);
+
+  // ===========================================================================
+  // Shift of the adaptive mode
+  // ===========================================================================
+  // The rule is checked on the magnitude sum of the RTL with P and M taken
+  // here from the start. The testbench checks the sum through the model.
+  longint unsigned job_target;
+  bit              job_linked;
+  longint unsigned job_positions;
+  longint unsigned scaled_sum;
+  int              done_shift;
+
+  always_ff @(posedge clk) begin
+    if (rr_start_valid && rr_start_ready) begin
+      job_target <= longint'(quant_m);
+      job_linked <= rr_start_link;
+    end
+  end
+
+  assign job_positions = (job_e < job_n) ? job_e : job_n;
+  assign scaled_sum    = 4 * longint'(magnitude_sum_reg);
+  assign done_shift    = int'($signed(rr_done_q_shift));
+
+  function automatic logic shift_holds(input int shift);
+    return scaled_sum >= job_positions * job_target * (longint'(1) << (shift + 2));
+  endfunction
+
+  a_shift_range :
+  assert property (disable iff (!checking) rr_done_valid |-> done_shift >= -2 && done_shift <= 4);
+
+  a_shift_mode0 :
+  assert property (disable iff (!checking) rr_done_valid && !quant_reg |-> rr_done_q_shift == 4'd0);
+
+  a_shift_error :
+  assert property (disable iff (!checking)
+    rr_done_valid && (rr_done_err != 2'b00) |-> rr_done_q_shift == 4'd0);
+
+  a_shift_rule :
+  assert property (disable iff (!checking)
+    rr_done_valid && quant_reg && (rr_done_err == 2'b00) |->
+      (shift_holds(done_shift) || done_shift == -2) &&
+      (done_shift == 4 || !shift_holds(done_shift + 1)));
+
+  a_sum_bound :
+  assert property (disable iff (!checking) rr_done_valid |->
+      longint'(magnitude_sum_reg) <= (job_linked ? 2 : 1) * longint'(job_e) * 127);
+
+  a_shift_held :
+  assert property (disable iff (!checking)
+    state_reg == STATE_DRAIN && $past(state_reg == STATE_DRAIN) |-> $stable(magnitude_sum_reg));
 
 endmodule

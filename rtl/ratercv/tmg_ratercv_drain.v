@@ -9,6 +9,7 @@ module tmg_ratercv_drain (
     start,
     log2n,
     fill,
+    shift,
     acc_row_next,
     acc_data,
     acc_written,
@@ -32,14 +33,22 @@ module tmg_ratercv_drain (
   localparam integer LEVEL_W = 4;
   localparam integer FIFO_W = ROW_W + ROW_DATA_W;
   localparam [LEVEL_W:0] CREDIT_LIMIT = 5'd8;
+  localparam integer GAIN_RIGHT_W = 3;
+  localparam integer GAIN_LEFT_W = 2;
+  localparam integer GAIN_ROUND_W = 4;
+  localparam integer ROUNDED_W = ACC_W + 1;
+  localparam integer SCALED_W = ROUNDED_W + 2;
+  localparam signed [SCALED_W-1:0] SCALED_MAX = 13'sd31;
+  localparam signed [SCALED_W-1:0] SCALED_MIN = -13'sd31;
 
   input wire clk;
   input wire rst_n;
   input wire start;
   input wire [LOG2N_W-1:0] log2n;
   input wire [CH_LLR_W-1:0] fill;
+  input wire [Q_SHIFT_W-1:0] shift;
   output wire [BANKS*ACC_ROW_W-1:0] acc_row_next;
-  input wire [BANKS*CH_LLR_W-1:0] acc_data;
+  input wire [BANKS*ACC_W-1:0] acc_data;
   input wire [BANKS-1:0] acc_written;
   output wire st_wr_valid;
   input wire st_wr_ready;
@@ -413,28 +422,16 @@ module tmg_ratercv_drain (
   assign acc_row_next = read_acc_row_next;
 
   // ===========================================================================
-  // Stage 5: bank data, unwritten positions filled
+  // Stage 5: bank data
   // ===========================================================================
   reg                      data_valid_reg;
   reg [         ROW_W-1:0] data_row_reg;
   reg                      data_last_reg;
   reg [         BANKS-1:0] data_active_reg;
   reg [  BANKS*BANK_W-1:0] data_bank_reg;
-  reg [BANKS*CH_LLR_W-1:0] data_llr_reg;
-  reg [         BANKS-1:0] data_nonzero_reg;
-  reg [BANKS*CH_LLR_W-1:0] data_llr_next;
-  reg [         BANKS-1:0] data_nonzero_next;
-
-  // Fill values are never counted, so punctured and shortened positions
-  // stay out of the nonzero count.
-  always @* begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      data_llr_next[CH_LLR_W*bank+:CH_LLR_W] =
-          acc_written[bank] ? acc_data[CH_LLR_W*bank+:CH_LLR_W] : fill_reg;
-      data_nonzero_next[bank] = read_used_reg[bank] && acc_written[bank] &&
-          (acc_data[CH_LLR_W*bank+:CH_LLR_W] != {CH_LLR_W{1'b0}});
-    end
-  end
+  reg [   BANKS*ACC_W-1:0] data_acc_reg;
+  reg [         BANKS-1:0] data_written_reg;
+  reg [         BANKS-1:0] data_used_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -449,12 +446,131 @@ module tmg_ratercv_drain (
     data_last_reg    <= read_last_reg;
     data_active_reg  <= read_active_reg;
     data_bank_reg    <= read_bank_reg;
-    data_llr_reg     <= data_llr_next;
-    data_nonzero_reg <= data_nonzero_next;
+    data_acc_reg     <= acc_data;
+    data_written_reg <= acc_written;
+    data_used_reg    <= read_used_reg;
   end
 
   // ===========================================================================
-  // Stage 6: lane crossbar and row assembly
+  // Gain of the adaptive mode
+  // ===========================================================================
+  // The shift settles a few cycles after the last beat and holds through the
+  // drain, so its decode is registered every cycle. A negative value adds one
+  // less before the arithmetic shift, which rounds its magnitude exactly as
+  // the positive one's.
+  reg [GAIN_RIGHT_W-1:0] gain_right_reg;
+  reg [ GAIN_LEFT_W-1:0] gain_left_reg;
+  reg [GAIN_ROUND_W-1:0] gain_round_reg;
+  reg [GAIN_ROUND_W-1:0] gain_round_low_reg;
+
+  always @(posedge clk) begin
+    case (shift)
+      4'd1: begin
+        gain_right_reg     <= 3'd1;
+        gain_left_reg      <= 2'd0;
+        gain_round_reg     <= 4'd1;
+        gain_round_low_reg <= 4'd0;
+      end
+      4'd2: begin
+        gain_right_reg     <= 3'd2;
+        gain_left_reg      <= 2'd0;
+        gain_round_reg     <= 4'd2;
+        gain_round_low_reg <= 4'd1;
+      end
+      4'd3: begin
+        gain_right_reg     <= 3'd3;
+        gain_left_reg      <= 2'd0;
+        gain_round_reg     <= 4'd4;
+        gain_round_low_reg <= 4'd3;
+      end
+      4'd4: begin
+        gain_right_reg     <= 3'd4;
+        gain_left_reg      <= 2'd0;
+        gain_round_reg     <= 4'd8;
+        gain_round_low_reg <= 4'd7;
+      end
+      4'hf: begin
+        gain_right_reg     <= 3'd0;
+        gain_left_reg      <= 2'd1;
+        gain_round_reg     <= 4'd0;
+        gain_round_low_reg <= 4'd0;
+      end
+      4'he: begin
+        gain_right_reg     <= 3'd0;
+        gain_left_reg      <= 2'd2;
+        gain_round_reg     <= 4'd0;
+        gain_round_low_reg <= 4'd0;
+      end
+      default: begin
+        gain_right_reg     <= 3'd0;
+        gain_left_reg      <= 2'd0;
+        gain_round_reg     <= 4'd0;
+        gain_round_low_reg <= 4'd0;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Stage 6: channel LLRs, unwritten positions filled
+  // ===========================================================================
+  reg                          gain_valid_reg;
+  reg     [         ROW_W-1:0] gain_row_reg;
+  reg                          gain_last_reg;
+  reg     [         BANKS-1:0] gain_active_reg;
+  reg     [  BANKS*BANK_W-1:0] gain_bank_reg;
+  reg     [BANKS*CH_LLR_W-1:0] gain_llr_reg;
+  reg     [         BANKS-1:0] gain_nonzero_reg;
+  reg     [BANKS*CH_LLR_W-1:0] gain_llr_next;
+  reg     [         BANKS-1:0] gain_nonzero_next;
+  reg     [         ACC_W-1:0] acc_value;
+  reg     [  GAIN_ROUND_W-1:0] round_offset;
+  reg     [    ROUNDED_W-1:0] rounded;
+  reg     [    ROUNDED_W-1:0] shifted;
+  reg     [     SCALED_W-1:0] scaled;
+  reg     [      CH_LLR_W-1:0] channel_llr;
+
+  // Fill values are never counted, so punctured and shortened positions
+  // stay out of the nonzero count.
+  always @* begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      acc_value = data_acc_reg[ACC_W*bank+:ACC_W];
+      round_offset = acc_value[ACC_W-1] ? gain_round_low_reg : gain_round_reg;
+      rounded = {acc_value[ACC_W-1], acc_value} +
+          {{(ROUNDED_W - GAIN_ROUND_W) {1'b0}}, round_offset};
+      shifted = $signed(rounded) >>> gain_right_reg;
+      scaled = {{(SCALED_W - ROUNDED_W) {shifted[ROUNDED_W-1]}}, shifted} << gain_left_reg;
+      if ($signed(scaled) > $signed(SCALED_MAX)) begin
+        channel_llr = SCALED_MAX[CH_LLR_W-1:0];
+      end else if ($signed(scaled) < $signed(SCALED_MIN)) begin
+        channel_llr = SCALED_MIN[CH_LLR_W-1:0];
+      end else begin
+        channel_llr = scaled[CH_LLR_W-1:0];
+      end
+      gain_llr_next[CH_LLR_W*bank+:CH_LLR_W] = data_written_reg[bank] ? channel_llr : fill_reg;
+      gain_nonzero_next[bank] = data_used_reg[bank] && data_written_reg[bank] &&
+          (channel_llr != {CH_LLR_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gain_valid_reg <= 1'b0;
+    end else begin
+      gain_valid_reg <= data_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    gain_row_reg     <= data_row_reg;
+    gain_last_reg    <= data_last_reg;
+    gain_active_reg  <= data_active_reg;
+    gain_bank_reg    <= data_bank_reg;
+    gain_llr_reg     <= gain_llr_next;
+    gain_nonzero_reg <= gain_nonzero_next;
+  end
+
+  // ===========================================================================
+  // Stage 7: lane crossbar and row assembly
   // ===========================================================================
   reg [ROW_DATA_W-1:0] row_llr_reg;
   reg [ROW_DATA_W-1:0] row_llr_next;
@@ -462,20 +578,20 @@ module tmg_ratercv_drain (
 
   always @* begin
     for (lane = 0; lane < BANKS; lane = lane + 1) begin
-      lane_bank = data_bank_reg[BANK_W*lane+:BANK_W];
+      lane_bank = gain_bank_reg[BANK_W*lane+:BANK_W];
       row_llr_next[CH_LLR_W*lane+:CH_LLR_W] =
-          data_active_reg[lane] ? data_llr_reg[CH_LLR_W*lane_bank+:CH_LLR_W] :
+          gain_active_reg[lane] ? gain_llr_reg[CH_LLR_W*lane_bank+:CH_LLR_W] :
           row_llr_reg[CH_LLR_W*lane+:CH_LLR_W];
     end
   end
 
   always @(posedge clk) begin
-    if (data_valid_reg) begin
+    if (gain_valid_reg) begin
       row_llr_reg <= row_llr_next;
     end
   end
 
-  assign fifo_in_valid = data_valid_reg && data_last_reg;
+  assign fifo_in_valid = gain_valid_reg && gain_last_reg;
 
   // ===========================================================================
   // Nonzero count
@@ -489,14 +605,14 @@ module tmg_ratercv_drain (
   always @* begin
     phase_count = {COUNT_W{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      phase_count = phase_count + {{(COUNT_W - 1) {1'b0}}, data_nonzero_reg[bank]};
+      phase_count = phase_count + {{(COUNT_W - 1) {1'b0}}, gain_nonzero_reg[bank]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
       count_reg <= {COUNT_W{1'b0}};
-    end else if (data_valid_reg) begin
+    end else if (gain_valid_reg) begin
       count_reg <= count_reg + phase_count;
     end
   end
@@ -514,7 +630,7 @@ module tmg_ratercv_drain (
       .rst_n  (rst_n),
       .s_valid(fifo_in_valid),
       .s_ready(fifo_in_ready),
-      .s_data ({data_row_reg, row_llr_next}),
+      .s_data ({gain_row_reg, row_llr_next}),
       .m_valid(fifo_out_valid),
       .m_ready(st_wr_ready),
       .m_data ({st_wr_row, st_wr_data}),

@@ -8,6 +8,8 @@ module tmg_ratercv_drain_chk (
     input logic        rst_n,
     input logic        start,
     input logic [ 3:0] log2n,
+    input logic [ 3:0] shift,
+    input logic        data_valid_reg,
     input logic        lane_valid_reg,
     input logic [ 4:0] lane_row_reg,
     input logic        lane_last_reg,
@@ -148,6 +150,11 @@ module tmg_ratercv_drain_chk (
   // Rows are issued only against free FIFO entries
   a_fifo_room :
   assert property (disable iff (!checking) fifo_in_valid |-> fifo_in_ready);
+
+  // The gain decode registers the shift every cycle, so the shift must hold
+  // from the cycle before the first accumulator value to the last one.
+  a_shift_settled :
+  assert property (disable iff (!checking) data_valid_reg |-> $stable(shift) && $past($stable(shift)));
 
   a_write_hold :
   assert property (disable iff (!checking) rst_n && st_wr_valid && !st_wr_ready |=> st_wr_valid);

@@ -47,6 +47,8 @@ class Job:
     link_addr: int = 0
     primary_err: int = RESP_OKAY
     link_err: int = RESP_OKAY
+    quant: int = 0
+    target: int = model.TARGET_RESET
 
     @property
     def n(self):
@@ -56,9 +58,14 @@ class Job:
     def mode(self):
         return rate_matching_mode(self.k, self.e, self.n)
 
+    def recover(self):
+        """(slot LLRs, empty, shift) of the model."""
+        return model.recover(self.primary, self.k, self.n, self.linked, quant=self.quant,
+                             target=self.target, with_shift=True)
+
     def received_nonzero(self):
         """Nonzero slot LLRs at the positions that the rate matching sends."""
-        llr, _ = model.recover(self.primary, self.k, self.n, self.linked)
+        llr, _, _ = self.recover()
         received = np.unique(subblock_indices(self.n)[buffer_positions(self.k, self.e, self.n)])
         return int(np.count_nonzero(llr[received]))
 
@@ -72,9 +79,15 @@ class Job:
         for err in (self.primary_err, self.link_err if self.linked is not None else RESP_OKAY):
             if err != RESP_OKAY:
                 return err, None, None
-        llr, empty = model.recover(self.primary, self.k, self.n, self.linked)
+        llr, empty, _ = self.recover()
         assert bool(empty) == (self.received_nonzero() < self.k), "model empty flag off the rule"
         return RESP_OKAY, [int(value) for value in llr], bool(empty)
+
+    def expected_shift(self):
+        """Q_SHIFT of the done: the model's shift, 0 after a read error."""
+        if self.expected()[0] != RESP_OKAY:
+            return 0
+        return int(self.recover()[2])
 
 
 @dataclass
@@ -82,6 +95,7 @@ class Done:
     slot: int
     err: int
     empty: int
+    shift: int
     cycle: int
 
 
@@ -108,6 +122,7 @@ class RateRecoveryBench:
         self.beats = deque()
         self.beats_taken = 0
         self.rows = []
+        self.last_beat_cycle = None
         self.dones = deque()
         self.in_reset = True
 
@@ -123,6 +138,8 @@ class RateRecoveryBench:
         dut.rr_start_e.value = 0
         dut.rr_start_log2n.value = 0
         dut.rr_start_k.value = 0
+        dut.rr_start_quant.value = 0
+        dut.quant_m.value = model.TARGET_RESET
         dut.rr_done_ready.value = 0
         dut.llr_rd_req_ready.value = 0
         dut.llr_rd_rsp_valid.value = 0
@@ -165,13 +182,16 @@ class RateRecoveryBench:
                 if int(dut.llr_rd_rsp_valid.value) and int(dut.llr_rd_rsp_ready.value):
                     self.beats.popleft()
                     self.beats_taken += 1
+                    self.last_beat_cycle = self.cycle
                 if int(dut.st_wr_valid.value) and int(dut.st_wr_ready.value):
                     self.rows.append((int(dut.st_wr_slot.value), int(dut.st_wr_row.value),
                                       int(dut.st_wr_data.value), self.cycle))
                 if int(dut.rr_done_valid.value) and int(dut.rr_done_ready.value):
+                    shift = int(dut.rr_done_q_shift.value)
                     self.dones.append(Done(int(dut.rr_done_slot.value),
                                            int(dut.rr_done_err.value),
-                                           int(dut.rr_done_all_zero.value), self.cycle))
+                                           int(dut.rr_done_all_zero.value),
+                                           shift - 16 if shift & 8 else shift, self.cycle))
             else:
                 self.beats.clear()
 
@@ -233,6 +253,8 @@ class RateRecoveryBench:
         dut.rr_start_e.value = job.e
         dut.rr_start_log2n.value = job.log2n
         dut.rr_start_k.value = job.k
+        dut.rr_start_quant.value = job.quant
+        dut.quant_m.value = job.target
         for _ in range(limit):
             await RisingEdge(dut.clk)
             self.check_budget()
@@ -240,6 +262,9 @@ class RateRecoveryBench:
                 dut.rr_start_valid.value = 0
                 dut.rr_start_slot.value = self.rng.getrandbits(3)
                 dut.rr_start_e.value = self.rng.getrandbits(14)
+                dut.rr_start_quant.value = self.rng.getrandbits(1)
+                # QUANT_M counts only at the start
+                dut.quant_m.value = self.rng.getrandbits(5)
                 return
         raise AssertionError(f"watchdog: start not taken within {limit} cycles")
 
@@ -270,7 +295,8 @@ class RateRecoveryBench:
 
     def check(self, job, done):
         err, llr, empty = job.expected()
-        name = f"N={job.n} E={job.e} K={job.k} link={job.linked is not None}"
+        name = (f"N={job.n} E={job.e} K={job.k} link={job.linked is not None} "
+                f"quant={job.quant} M={job.target}")
 
         # Requests and beats
         wanted = [(job.in_addr, job.e)]
@@ -284,6 +310,8 @@ class RateRecoveryBench:
         # Done
         assert done.slot == job.slot, f"{name}: done slot {done.slot}, expected {job.slot}"
         assert done.err == err, f"{name}: done err {done.err}, expected {err}"
+        shift = job.expected_shift()
+        assert done.shift == shift, f"{name}: done shift {done.shift}, expected {shift}"
         if err != RESP_OKAY:
             assert not self.rows, f"{name}: rows written by a failed job"
             return
