@@ -123,7 +123,10 @@ High-priority jobs carry ``J_OUT_ADDR`` = 0. A follower recheck mismatch pulses
 ``internal_err_pulse`` together with an uncorrectable cache event. ``J_BP_LIST`` carries the
 descriptor's ``BP_LIST`` as written, also when ``BP_EN`` is 0, and the scheduler ignores it
 then. ``Q_BP_EXTRA`` of a result goes to record word 2 and, for a leader, into its cache word,
-so a follower's record copies it.
+so a follower's record copies it. ``J_QUANT`` carries the descriptor's ``QUANT`` for DCI and
+PBCH jobs and is 0 for UCI jobs. ``Q_Q_SHIFT`` of a result goes to record word 2 and into a
+leader's cache word in the same way, and a record without a result (aborted, rejected or a
+failed descriptor read) has ``Q_SHIFT`` 0.
 
 The cache RAM is not reset, so every cache word has a stored flag, which is reset. A leader
 sets the flag of its word at its retirement when it has a decode outcome, and clears it
@@ -133,9 +136,10 @@ follower whose leader's flag is clear is sent as a job of its own without a cach
 word from before reset or from an older occasion is never read. Both CRC calculators of the
 cache start from zero and take the 24 leading ones as data, after up to seven zeros that fill
 the first beat. Every beat is then a whole byte, and a parity or recheck pass of a payload of
-A bits takes 3 + ceil(A/8) beats. A cache word uses 206 of its 247 data bits, with the outcome
-flags and fields in bits 39:0, the scrambled parity in bits 63:40, the payload in bits 203:64
-and ``BP_EXTRA`` in bits 205:204, and the unused data bits are written as 0.
+A bits takes 3 + ceil(A/8) beats. A cache word uses 210 of its 247 data bits, with the outcome
+flags and fields in bits 39:0, the scrambled parity in bits 63:40, the payload in bits 203:64,
+``BP_EXTRA`` in bits 205:204 and ``Q_SHIFT`` in bits 209:206, and the unused data bits are
+written as 0.
 
 The sizes of the command processor are parameters, given in the following table. The
 defaults are the shipped sizes, and a reduced build for the formal proofs sets smaller ones.

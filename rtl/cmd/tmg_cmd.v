@@ -626,6 +626,7 @@ module tmg_cmd (
   wire                    cache_wr_retried;
   wire [        PM_W-1:0] cache_wr_metric;
   wire [   BP_LIST_W-1:0] cache_wr_bp_extra;
+  wire [   Q_SHIFT_W-1:0] cache_wr_q_shift;
   wire [       A_MAX-1:0] cache_wr_payload;
   wire [             7:0] cache_wr_length;
   wire                    cache_rd_valid;
@@ -646,6 +647,7 @@ module tmg_cmd (
   wire                    cache_rd_retried;
   wire [        PM_W-1:0] cache_rd_metric;
   wire [   BP_LIST_W-1:0] cache_rd_bp_extra;
+  wire [   Q_SHIFT_W-1:0] cache_rd_q_shift;
   wire [       A_MAX-1:0] cache_rd_payload;
 
   tmg_cmd_admit #(
@@ -704,6 +706,7 @@ module tmg_cmd (
       .cache_wr_retried   (cache_wr_retried),
       .cache_wr_metric    (cache_wr_metric),
       .cache_wr_bp_extra  (cache_wr_bp_extra),
+      .cache_wr_q_shift   (cache_wr_q_shift),
       .cache_wr_payload   (cache_wr_payload),
       .cache_wr_length    (cache_wr_length),
       .cache_rd_valid     (cache_rd_valid),
@@ -724,6 +727,7 @@ module tmg_cmd (
       .cache_rd_retried   (cache_rd_retried),
       .cache_rd_metric    (cache_rd_metric),
       .cache_rd_bp_extra  (cache_rd_bp_extra),
+      .cache_rd_q_shift   (cache_rd_q_shift),
       .cache_rd_payload   (cache_rd_payload)
   );
 
@@ -748,6 +752,7 @@ module tmg_cmd (
       .wr_retried              (cache_wr_retried),
       .wr_metric               (cache_wr_metric),
       .wr_bp_extra             (cache_wr_bp_extra),
+      .wr_q_shift              (cache_wr_q_shift),
       .wr_payload              (cache_wr_payload),
       .wr_length               (cache_wr_length),
       .rd_valid                (cache_rd_valid),
@@ -768,6 +773,7 @@ module tmg_cmd (
       .rd_retried              (cache_rd_retried),
       .rd_metric               (cache_rd_metric),
       .rd_bp_extra             (cache_rd_bp_extra),
+      .rd_q_shift              (cache_rd_q_shift),
       .rd_payload              (cache_rd_payload),
       .cache_ecc_valid         (cache_ecc_valid),
       .cache_ecc_uncorrectable (cache_ecc_uncorrectable),

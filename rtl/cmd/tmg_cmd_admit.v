@@ -57,6 +57,7 @@ module tmg_cmd_admit (
     cache_wr_retried,
     cache_wr_metric,
     cache_wr_bp_extra,
+    cache_wr_q_shift,
     cache_wr_payload,
     cache_wr_length,
     cache_rd_valid,
@@ -77,6 +78,7 @@ module tmg_cmd_admit (
     cache_rd_retried,
     cache_rd_metric,
     cache_rd_bp_extra,
+    cache_rd_q_shift,
     cache_rd_payload
 );
 
@@ -90,7 +92,7 @@ module tmg_cmd_admit (
   localparam integer COUNT_W = 3;
   localparam integer LENGTH_W = 8;
   localparam integer FIELDS_W = J_OUT_ADDR_LSB - J_TYPE_LSB;
-  localparam integer STORE_W = FIELDS_W + RING_IDX_W + BP_LIST_W;
+  localparam integer STORE_W = FIELDS_W + RING_IDX_W + BP_LIST_W + 1;
   localparam integer ITEM_W = ENTRY_W + 1 + 1 + OCC_W + RING_IDX_W;
 
   // Result fields, relative to the stored result
@@ -106,6 +108,7 @@ module tmg_cmd_admit (
   localparam integer RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
   localparam integer RS_PAYLOAD = Q_PAYLOAD_LSB - Q_STATUS_LSB;
   localparam integer RS_BP_EXTRA = Q_BP_EXTRA_LSB - Q_STATUS_LSB;
+  localparam integer RS_Q_SHIFT = Q_Q_SHIFT_LSB - Q_STATUS_LSB;
 
   // Roles
   localparam [1:0] ROLE_NONE = 2'd0;
@@ -194,6 +197,7 @@ module tmg_cmd_admit (
   output wire cache_wr_retried;
   output wire [PM_W-1:0] cache_wr_metric;
   output wire [BP_LIST_W-1:0] cache_wr_bp_extra;
+  output wire [Q_SHIFT_W-1:0] cache_wr_q_shift;
   output wire [A_MAX-1:0] cache_wr_payload;
   output wire [LENGTH_W-1:0] cache_wr_length;
   output wire cache_rd_valid;
@@ -214,6 +218,7 @@ module tmg_cmd_admit (
   input wire cache_rd_retried;
   input wire [PM_W-1:0] cache_rd_metric;
   input wire [BP_LIST_W-1:0] cache_rd_bp_extra;
+  input wire [Q_SHIFT_W-1:0] cache_rd_q_shift;
   input wire [A_MAX-1:0] cache_rd_payload;
 
   // ===========================================================================
@@ -274,9 +279,11 @@ module tmg_cmd_admit (
   wire [  FIELDS_W-1:0] stored_fields;
   wire [RING_IDX_W-1:0] stored_index;
   wire [ BP_LIST_W-1:0] stored_bp_list;
+  wire                  stored_quant;
   wire [   STORE_W-1:0] store_wdata;
 
   assign store_wdata = {
+    dispatch_job_data[J_QUANT_LSB],
     dispatch_job_data[J_BP_LIST_LSB+:BP_LIST_W],
     dispatch_job_data[J_INDEX_LSB+:RING_IDX_W],
     dispatch_job_data[J_TYPE_LSB+:FIELDS_W]
@@ -297,7 +304,8 @@ module tmg_cmd_admit (
 
   assign stored_fields  = store_rdata[FIELDS_W-1:0];
   assign stored_index   = store_rdata[FIELDS_W+:RING_IDX_W];
-  assign stored_bp_list = store_rdata[STORE_W-1-:BP_LIST_W];
+  assign stored_bp_list = store_rdata[FIELDS_W+RING_IDX_W+:BP_LIST_W];
+  assign stored_quant   = store_rdata[STORE_W-1];
 
   // ===========================================================================
   // Entry context
@@ -352,6 +360,7 @@ module tmg_cmd_admit (
     stored_job[J_TYPE_LSB+:FIELDS_W]     = stored_fields;
     stored_job[J_INDEX_LSB+:RING_IDX_W]  = stored_index;
     stored_job[J_BP_LIST_LSB+:BP_LIST_W] = stored_bp_list;
+    stored_job[J_QUANT_LSB]              = stored_quant;
   end
 
   always @(*) begin
@@ -532,6 +541,7 @@ module tmg_cmd_admit (
       follower_result_reg[RS_RETRIED] <= cache_rd_retried;
       follower_result_reg[RS_METRIC+:PM_W] <= cache_rd_metric;
       follower_result_reg[RS_BP_EXTRA+:BP_LIST_W] <= cache_rd_bp_extra;
+      follower_result_reg[RS_Q_SHIFT+:Q_SHIFT_W] <= cache_rd_q_shift;
       follower_result_reg[RS_LEADER+:RING_IDX_W] <= leader_index_reg[rob_head_entry];
       follower_result_reg[RS_PAYLOAD+:A_MAX] <= cache_rd_payload;
     end
@@ -682,6 +692,7 @@ module tmg_cmd_admit (
   assign cache_wr_retried = rob_head_result[RS_RETRIED];
   assign cache_wr_metric = rob_head_result[RS_METRIC+:PM_W];
   assign cache_wr_bp_extra = rob_head_result[RS_BP_EXTRA+:BP_LIST_W];
+  assign cache_wr_q_shift = rob_head_result[RS_Q_SHIFT+:Q_SHIFT_W];
   assign cache_wr_payload = rob_head_result[RS_PAYLOAD+:A_MAX];
   assign cache_wr_length = length_reg[rob_head_entry];
 

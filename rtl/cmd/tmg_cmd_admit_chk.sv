@@ -6,7 +6,7 @@
 module tmg_cmd_admit_chk #(
     parameter int DEPTH   = 16,
     parameter int ENTRY_W = 4,
-    parameter int JOB_W   = 274
+    parameter int JOB_W   = 275
 ) (
     input logic               clk,
     input logic               rst_n,

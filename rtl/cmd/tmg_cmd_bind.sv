@@ -79,7 +79,8 @@ bind tmg_cmd tmg_cmd_chk #(
     .lookup_retried(cache_rd_retried),
     .lookup_metric(cache_rd_metric),
     .lookup_payload(cache_rd_payload),
-    .lookup_bp_extra(cache_rd_bp_extra)
+    .lookup_bp_extra(cache_rd_bp_extra),
+    .lookup_q_shift(cache_rd_q_shift)
 );
 
 bind tmg_cmd_fetch tmg_cmd_fetch_chk #(
@@ -207,11 +208,14 @@ bind tmg_cmd_cache tmg_cmd_cache_chk #(
     .wr_ready          (wr_ready),
     .wr_entry          (wr_entry),
     .wr_outcome        (wr_outcome),
+    .wr_q_shift        (wr_q_shift),
     .rd_valid          (rd_valid),
     .rd_ready          (rd_ready),
     .rd_entry          (rd_entry),
     .rd_stored         (rd_stored),
     .rd_done_pulse     (rd_done_pulse),
+    .rd_complete       (rd_complete),
+    .rd_q_shift        (rd_q_shift),
     .ram_ce            (ram_write || read_start),
     .ram_we            (ram_write),
     .ram_addr          (read_start ? rd_entry : write_entry_reg),

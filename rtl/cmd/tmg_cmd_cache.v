@@ -19,6 +19,7 @@ module tmg_cmd_cache (
     wr_retried,
     wr_metric,
     wr_bp_extra,
+    wr_q_shift,
     wr_payload,
     wr_length,
     rd_valid,
@@ -39,6 +40,7 @@ module tmg_cmd_cache (
     rd_retried,
     rd_metric,
     rd_bp_extra,
+    rd_q_shift,
     rd_payload,
     cache_ecc_valid,
     cache_ecc_uncorrectable,
@@ -78,7 +80,8 @@ module tmg_cmd_cache (
   localparam integer C_PARITY_LSB = 40;
   localparam integer C_PAYLOAD_LSB = 64;
   localparam integer C_BP_EXTRA_LSB = C_PAYLOAD_LSB + A_MAX;
-  localparam integer C_USED_W = C_BP_EXTRA_LSB + BP_LIST_W;
+  localparam integer C_Q_SHIFT_LSB = C_BP_EXTRA_LSB + BP_LIST_W;
+  localparam integer C_USED_W = C_Q_SHIFT_LSB + Q_SHIFT_W;
 
   // Write states
   localparam [1:0] WRITE_IDLE = 2'd0;
@@ -111,6 +114,7 @@ module tmg_cmd_cache (
   input wire wr_retried;
   input wire [PM_W-1:0] wr_metric;
   input wire [BP_LIST_W-1:0] wr_bp_extra;
+  input wire [Q_SHIFT_W-1:0] wr_q_shift;
   input wire [A_MAX-1:0] wr_payload;
   input wire [LENGTH_W-1:0] wr_length;
 
@@ -133,6 +137,7 @@ module tmg_cmd_cache (
   output wire rd_retried;
   output wire [PM_W-1:0] rd_metric;
   output wire [BP_LIST_W-1:0] rd_bp_extra;
+  output wire [Q_SHIFT_W-1:0] rd_q_shift;
   output wire [A_MAX-1:0] rd_payload;
 
   // Error unit
@@ -261,6 +266,7 @@ module tmg_cmd_cache (
       write_data_reg[C_RETRIED_BIT] <= wr_retried;
       write_data_reg[C_METRIC_LSB+:PM_W] <= wr_metric;
       write_data_reg[C_BP_EXTRA_LSB+:BP_LIST_W] <= wr_bp_extra;
+      write_data_reg[C_Q_SHIFT_LSB+:Q_SHIFT_W] <= wr_q_shift;
       write_data_reg[C_PAYLOAD_LSB+:A_MAX] <= wr_payload;
       shift_reg <= {{(FEED_W - ONES_W - A_MAX) {1'b0}}, wr_payload, {ONES_W{1'b1}}} << write_pad;
       remaining_reg <= wr_length + ONES_W[LENGTH_W-1:0] + {{(LENGTH_W - 3) {1'b0}}, write_pad};
@@ -573,6 +579,7 @@ module tmg_cmd_cache (
   assign rd_retried               = entry_reg[C_RETRIED_BIT];
   assign rd_metric                = entry_reg[C_METRIC_LSB+:PM_W];
   assign rd_bp_extra              = entry_reg[C_BP_EXTRA_LSB+:BP_LIST_W];
+  assign rd_q_shift               = entry_reg[C_Q_SHIFT_LSB+:Q_SHIFT_W];
   assign rd_payload               = found_reg ? entry_reg[C_PAYLOAD_LSB+:A_MAX] : {A_MAX{1'b0}};
   assign cache_ecc_valid          = ecc_valid_reg;
   assign cache_ecc_uncorrectable  = ecc_uncorrectable_reg;

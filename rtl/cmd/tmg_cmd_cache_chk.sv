@@ -13,11 +13,14 @@ module tmg_cmd_cache_chk #(
     input logic       wr_ready,
     input logic [5:0] wr_entry,
     input logic       wr_outcome,
+    input logic [3:0] wr_q_shift,
     input logic       rd_valid,
     input logic       rd_ready,
     input logic [5:0] rd_entry,
     input logic       rd_stored,
     input logic       rd_done_pulse,
+    input logic       rd_complete,
+    input logic [3:0] rd_q_shift,
     input logic       ram_ce,
     input logic       ram_we,
     input logic [5:0] ram_addr,
@@ -57,7 +60,10 @@ module tmg_cmd_cache_chk #(
   // Entries that hold an outcome written since the start descriptor of the
   // current occasion retired. The RAM is not reset, so any other word may be
   // random or belong to an older occasion.
-  logic [63:0] written_reg;
+  logic [63:0]      written_reg;
+  logic [63:0][3:0] q_shift_reg;
+  logic [ 5:0]      lookup_entry_reg;
+  logic             lookup_event_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,6 +78,18 @@ module tmg_cmd_cache_chk #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (wr_valid && wr_ready) begin
+      q_shift_reg[wr_entry] <= wr_q_shift;
+    end
+    if (rd_valid && rd_ready) begin
+      lookup_entry_reg <= rd_entry;
+      lookup_event_reg <= 1'b0;
+    end else if (ecc_valid) begin
+      lookup_event_reg <= 1'b1;
+    end
+  end
+
   a_read_written :
   assert property (ram_ce && !ram_we |-> written_reg[ram_addr]);
 
@@ -83,6 +101,12 @@ module tmg_cmd_cache_chk #(
   // ===========================================================================
   a_event_from_read :
   assert property (ecc_valid |-> $past(read_state == 3'd2 || read_state == 3'd5));
+
+  // Up to three flipped bits always raise an event, so a lookup without one
+  // returns the shift that its leader wrote
+  a_lookup_q_shift :
+  assert property (rd_done_pulse && rd_complete && !lookup_event_reg && !ecc_valid |->
+                   rd_q_shift == q_shift_reg[lookup_entry_reg]);
 
   a_done_from_lookup :
   assert property (rd_done_pulse |-> $past(read_state != 3'd0));

@@ -140,6 +140,7 @@ module tmg_cmd_check (
   wire                    occ_start;
   wire                    link;
   wire                    bp_enable;
+  wire                    quant;
   wire [    D_TERM_W-1:0] term;
   wire [    D_LIST_W-1:0] list;
   wire [   D_LOG2N_W-1:0] log2n;
@@ -167,6 +168,7 @@ module tmg_cmd_check (
   assign occ_start = word0[D_OCC_START_BIT];
   assign link = word0[D_LINK_BIT];
   assign bp_enable = word0[D_BP_EN_BIT];
+  assign quant = word0[D_QUANT_BIT];
   assign term = word0[D_TERM_LSB+:D_TERM_W];
   assign list = word0[D_LIST_LSB+:D_LIST_W];
   assign log2n = word0[D_LOG2N_LSB+:D_LOG2N_W];
@@ -283,6 +285,7 @@ module tmg_cmd_check (
     job_fields[J_OUT_ADDR_LSB+:ADDR_W]       = out_addr;
     job_fields[J_INDEX_LSB+:RING_IDX_W]      = index;
     job_fields[J_BP_LIST_LSB+:BP_LIST_W]     = bp_list;
+    job_fields[J_QUANT_LSB]                  = quant && is_decode;
   end
 
   always @(posedge clk) begin

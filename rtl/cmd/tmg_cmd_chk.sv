@@ -6,8 +6,8 @@
 module tmg_cmd_chk #(
     parameter int ADDR_W   = 40,
     parameter int BYTES_W  = 14,
-    parameter int JOB_W    = 274,
-    parameter int RESULT_W = 211,
+    parameter int JOB_W    = 275,
+    parameter int RESULT_W = 215,
     parameter int HP_DEPTH = 16,
     parameter int NP_DEPTH = 4,
     parameter int HP_ENTRY_W = 4
@@ -76,7 +76,8 @@ module tmg_cmd_chk #(
     input logic                  lookup_retried,
     input logic [           9:0] lookup_metric,
     input logic [         139:0] lookup_payload,
-    input logic [           1:0] lookup_bp_extra
+    input logic [           1:0] lookup_bp_extra,
+    input logic [           3:0] lookup_q_shift
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -211,6 +212,12 @@ module tmg_cmd_chk #(
   assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_valid && job_data[J_TYPE_LSB+:4] != TYPE_UCI && job_data[J_BP_EN_LSB] &&
       job_data[J_BP_LIST_LSB+:2] != 2'd0 |-> job_data[J_LIST_LSB+:2] >= 2'd2);
+
+  localparam int J_QUANT_LSB = 274;
+
+  a_job_uci_no_quant :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && job_valid && job_data[J_TYPE_LSB+:4] == TYPE_UCI |-> !job_data[J_QUANT_LSB]);
 
   // UCI jobs wait in the normal-ring slot, never on the job bus. The encoder
   // leaves idle only by taking a job, so its ready holds once one is offered.
@@ -433,6 +440,7 @@ module tmg_cmd_chk #(
   localparam int RS_LEADER = 50;
   localparam int RS_PAYLOAD = 60;
   localparam int RS_BP_EXTRA = 204;
+  localparam int RS_Q_SHIFT = 206;
   localparam logic [7:0] ST_OK = 8'h00;
   localparam logic [7:0] ST_NOT_FOUND = 8'h01;
   localparam logic [7:0] ST_ABORTED = 8'h40;
@@ -477,6 +485,7 @@ module tmg_cmd_chk #(
     lookup_outcome[RS_METRIC+:10] = lookup_metric;
     lookup_outcome[RS_PAYLOAD+:140] = lookup_payload;
     lookup_outcome[RS_BP_EXTRA+:2] = lookup_bp_extra;
+    lookup_outcome[RS_Q_SHIFT+:4] = lookup_q_shift;
   end
 
   always_ff @(posedge clk) begin
@@ -605,6 +614,7 @@ module tmg_cmd_chk #(
       record[77]      = fields[RS_RETRIED];
       record[87:78]   = fields[RS_METRIC+:10];
       record[89:88]   = fields[RS_BP_EXTRA+:2];
+      record[93:90]   = fields[RS_Q_SHIFT+:4];
       record[105:96]  = fields[RS_LEADER+:10];
       record[255:112] = fields[RS_PAYLOAD+:144];
     end
@@ -671,6 +681,27 @@ module tmg_cmd_chk #(
   assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && phase_rsp_ok |-> body_reg[255:1] == expected_record[record_ring][255:1])
   else $error("record %h, expected %h", $sampled(body_reg), $sampled(expected_record[record_ring]));
+
+  // Q_SHIFT is a decode outcome, so an aborted, rejected or failed job has
+  // none, and a shift outside -2 to +4 is never reported
+  a_result_q_shift_status :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && res_take && res_data[5+:8] != ST_OK && res_data[5+:8] != ST_NOT_FOUND |->
+      res_data[5+RS_Q_SHIFT+:4] == 4'd0);
+
+  a_record_q_shift_status :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && phase_rsp_ok && body_reg[15:8] != ST_OK && body_reg[15:8] != ST_NOT_FOUND |->
+      body_reg[93:90] == 4'd0);
+
+  a_record_q_shift_range :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && phase_rsp_ok |-> $signed(body_reg[93:90]) >= -4'sd2 &&
+      $signed(body_reg[93:90]) <= 4'sd4);
+
+  a_lookup_q_shift_range :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && lookup_done |-> $signed(lookup_q_shift) >= -4'sd2 && $signed(lookup_q_shift) <= 4'sd4);
 
   a_record_complete :
   assert property (@(posedge clk) disable iff (!chk_armed)

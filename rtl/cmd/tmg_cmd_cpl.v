@@ -53,6 +53,7 @@ module tmg_cmd_cpl (
   localparam integer RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
   localparam integer RS_PAYLOAD = Q_PAYLOAD_LSB - Q_STATUS_LSB;
   localparam integer RS_BP_EXTRA = Q_BP_EXTRA_LSB - Q_STATUS_LSB;
+  localparam integer RS_Q_SHIFT = Q_Q_SHIFT_LSB - Q_STATUS_LSB;
 
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_BUILD = 4'd1;
@@ -245,6 +246,7 @@ module tmg_cmd_cpl (
       record[64+R_RETRIED_BIT]                = result[RS_RETRIED];
       record[64+R_METRIC_LSB+:PM_W]           = result[RS_METRIC+:PM_W];
       record[64+R_BP_EXTRA_LSB+:R_BP_EXTRA_W] = result[RS_BP_EXTRA+:R_BP_EXTRA_W];
+      record[64+R_Q_SHIFT_LSB+:R_Q_SHIFT_W]   = result[RS_Q_SHIFT+:R_Q_SHIFT_W];
       record[R_LEADER_LSB+:RING_IDX_W]        = result[RS_LEADER+:RING_IDX_W];
       record[R_PAYLOAD_LSB+:PAYLOAD_W]        = result[RS_PAYLOAD+:PAYLOAD_W];
     end

@@ -49,7 +49,7 @@ module tmg_cmd_scan (
   localparam integer CREDIT_W = 3;
   localparam integer TAGS = FETCH_READS + CREDITS;
   localparam integer KEY_W = ADDR_W + D_CCE_W + D_AGG_W + LOG2N_W + K_W + E_W + LIST_LOG2_W + 1 +
-      BP_ITER_W + BP_SCALE_W + D_TERM_W + BP_LIST_W;
+      BP_ITER_W + BP_SCALE_W + D_TERM_W + BP_LIST_W + 1;
   localparam integer UNION_W = RNTI_MAX * RNTI_W;
   localparam integer COUNT_W = 3;
   localparam integer GROUP_INDEX_W = (OCC_ENTRIES > 1) ? $clog2(OCC_ENTRIES) : 1;
@@ -423,7 +423,8 @@ module tmg_cmd_scan (
     checked_job_data[J_BP_ITER_LSB+:BP_ITER_W],
     checked_job_data[J_BP_SCALE_LSB+:BP_SCALE_W],
     checked_job_data[J_TERM_LSB+:D_TERM_W],
-    checked_job_data[J_BP_LIST_LSB+:BP_LIST_W]
+    checked_job_data[J_BP_LIST_LSB+:BP_LIST_W],
+    checked_job_data[J_QUANT_LSB]
   };
   assign checked_count = checked_job_data[J_RNTI_CNT_LSB+:COUNT_W];
   assign checked_eligible = checked_job && !checked_job_data[J_LINK_LSB] &&

@@ -418,6 +418,7 @@ def job_result(job):
         LEADER=rng.getrandbits(10),
         PAYLOAD=rng.getrandbits(140) if found else 0,
         BP_EXTRA=rng.getrandbits(2),
+        Q_SHIFT=(rng.randint(-2, 4) & 0xF) if job.get("QUANT") else 0,
     )
 
 
@@ -425,7 +426,8 @@ def error_result(status):
     """A job that ended without a decode outcome, such as on an LLR read
     error, outside every engine."""
     result = dict.fromkeys(("FOUND", "FOLLOWER", "RNTI_IDX", "RNTI", "ENGINE", "BP_ITERS",
-                            "BP_CLASS", "RETRIED", "METRIC", "LEADER", "PAYLOAD", "BP_EXTRA"), 0)
+                            "BP_CLASS", "RETRIED", "METRIC", "LEADER", "PAYLOAD", "BP_EXTRA",
+                            "Q_SHIFT"), 0)
     result["STATUS"] = status
     return result
 
@@ -518,6 +520,8 @@ class Scheduler:
                         result = error_result(self.errors[(job["RING"], job["INDEX"])])
                     if aborts[job["RING"]]:
                         result["STATUS"] = 0x40 if self.rng.random() < 0.5 else 0x01
+                        if result["STATUS"] == 0x40:
+                            result["Q_SHIFT"] = 0
                     result["RING"] = job["RING"]
                     result["ROB"] = job["ROB"]
                     self.current = (result, job)

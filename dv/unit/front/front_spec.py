@@ -143,7 +143,7 @@ class Descriptor:
     """Fields of a 64-byte descriptor (section 4.1)."""
 
     FIELDS = dict(
-        type=DCI, occ_start=0, link=0, bp_en=0, term=1, list=3, log2n=7, tag=0, k=64, e=216,
+        type=DCI, occ_start=0, link=0, bp_en=0, quant=0, term=1, list=3, log2n=7, tag=0, k=64, e=216,
         bp_iter=8, bp_scale=12, bp_list=0, rnti_cnt=1, occ_cnt=0, cce=0, agg=1, rnti=(0, 0, 0, 0),
         in_addr=0, link_addr=0, out_addr=0,
     )
@@ -157,7 +157,7 @@ class Descriptor:
     def words(self):
         words = [0] * 16
         words[0] = ((self.type & 0xF) | (self.occ_start & 1) << 4 | (self.link & 1) << 5
-                    | (self.bp_en & 1) << 6 | (self.term & 3) << 8 | (self.list & 3) << 10
+                    | (self.bp_en & 1) << 6 | (self.quant & 1) << 7 | (self.term & 3) << 8 | (self.list & 3) << 10
                     | (self.log2n & 0xF) << 12 | (self.tag & 0xFFFF) << 16)
         words[1] = (self.k & 0x7FF) | (self.e & 0x3FFF) << 16
         words[2] = ((self.bp_iter & 0x3F) | (self.bp_list & 3) << 6 | (self.bp_scale & 0x1F) << 8
@@ -247,7 +247,8 @@ def parse_record(data):
         retried=(word[2] >> 13) & 1,
         metric=(word[2] >> 14) & 0x3FF,
         bp_extra=(word[2] >> 24) & 3,
-        reserved=(word[0] >> 4) & 0xF | ((word[2] >> 26) << 4) | (((word[3] >> 10) & 0x3F) << 10),
+        q_shift=(word[2] >> 26) & 0xF,
+        reserved=(word[0] >> 4) & 0xF | ((word[2] >> 30) << 4) | (((word[3] >> 10) & 0x3F) << 6),
         leader=word[3] & 0x3FF,
         payload=value >> 112,
     )
@@ -259,7 +260,7 @@ def parse_record(data):
 def bus_fields(defs_path):
     """Field positions J_* and Q_* of the shared include file."""
     fields = {}
-    pattern = re.compile(r"localparam\s+integer\s+([JQ]_\w+|JOB_W|RESULT_W)\s*=\s*(\d+)\s*;")
+    pattern = re.compile(r"localparam\s+integer\s+([JQ]_\w+_LSB|JOB_W|RESULT_W)\s*=\s*(\d+)\s*;")
     for line in Path(defs_path).read_text().splitlines():
         match = pattern.search(line)
         if match:
@@ -275,7 +276,7 @@ ROLE_LEADER = "leader"
 ROLE_FOLLOWER = "follower"
 
 KEY_FIELDS = ("in_addr", "cce", "agg", "log2n", "k", "e", "list", "bp_en", "bp_iter", "bp_scale",
-              "term", "bp_list")
+              "term", "bp_list", "quant")
 
 # A scan cannot know how many descriptors were visible at a later fetch
 SCAN_VISIBLE = 64

@@ -27,6 +27,7 @@ RING_NAME = {HP: "HP", NP: "NP"}
 HP_BASE = 0x12_3400_0000
 NP_BASE = 0x12_5600_0040
 CQ_BASE = 0x12_7800_0020
+QUANT_SEED = 0x51A7
 
 
 # ---------------------------------------------------------------------------
@@ -38,6 +39,9 @@ class Source:
     def __init__(self, rng):
         self.rng = rng
         self.count = 0
+        # QUANT has a generator of its own, so the other fields of every
+        # test keep their earlier values
+        self.quant_rng = random.Random(QUANT_SEED)
 
     def _common(self):
         self.count += 1
@@ -56,6 +60,7 @@ class Source:
         )
         # Extra BP attempts only where the list size allows them
         fields["bp_list"] = rng.randint(0, 3) if fields["list"] >= 2 else 0
+        fields["quant"] = self.quant_rng.getrandbits(1)
         return fields
 
     def dci(self, **changes):
@@ -135,7 +140,7 @@ class Source:
             rnti_cnt=rng.getrandbits(3), occ_cnt=rng.getrandbits(6), cce=rng.getrandbits(8),
             agg=rng.getrandbits(5), rnti=tuple(rng.getrandbits(16) for _ in range(4)),
             in_addr=0x50_0000_0000 + self.count * 0x1000, link_addr=rng.getrandbits(40),
-            out_addr=rng.getrandbits(40))
+            out_addr=rng.getrandbits(40), quant=self.quant_rng.getrandbits(1))
 
 
 def expected_job(desc, ring, index, seq):
@@ -150,6 +155,7 @@ def expected_job(desc, ring, index, seq):
         OCC_START=desc.occ_start if ring == HP else 0, OCC_CNT=desc.occ_cnt, LINK=desc.link,
         CCE=desc.cce, AGG=desc.agg, IN_ADDR=desc.in_addr, LINK_ADDR=desc.link_addr,
         OUT_ADDR=desc.out_addr if ring == NP else 0, INDEX=index, BP_LIST=desc.bp_list,
+        QUANT=desc.quant if desc.type in (DCI, PBCH) else 0,
     )
 
 
@@ -247,7 +253,7 @@ class Firmware:
 # Checks
 # ---------------------------------------------------------------------------
 ZERO_FIELDS = ("found", "follower", "rnti", "rnti_idx", "engine", "bp_iters", "bp_class",
-               "retried", "metric", "bp_extra", "leader", "payload", "reserved")
+               "retried", "metric", "bp_extra", "q_shift", "leader", "payload", "reserved")
 
 
 def hp_plan(firmware, descriptor_errors=(), scan_errors=(), no_start=()):
@@ -334,7 +340,8 @@ def check_records(firmware, scheduler, aborted=(), descriptor_errors=(), fetched
                             status=result["STATUS"], found=result["FOUND"],
                             payload=result["PAYLOAD"])
         for name in ("status", "found", "follower", "rnti", "rnti_idx", "engine", "bp_iters",
-                     "bp_class", "retried", "metric", "bp_extra", "leader", "payload"):
+                     "bp_class", "retried", "metric", "bp_extra", "q_shift", "leader",
+                     "payload"):
             assert record[name] == expected[name], (
                 f"{context}: {name} {record[name]:#x}, expected {expected[name]:#x}")
     if fetched is not None:

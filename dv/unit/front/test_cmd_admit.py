@@ -31,7 +31,7 @@ IDLE_INPUTS = dict(
     cache_rd_ready=1, cache_rd_stored=0, cache_rd_done_pulse=0, cache_rd_complete=0,
     cache_rd_found=0, cache_rd_rnti=0, cache_rd_rnti_idx=0, cache_rd_engine=0,
     cache_rd_bp_iters=0, cache_rd_bp_class=0, cache_rd_retried=0, cache_rd_metric=0,
-    cache_rd_bp_extra=0, cache_rd_payload=0,
+    cache_rd_bp_extra=0, cache_rd_q_shift=0, cache_rd_payload=0,
 )
 
 
@@ -61,7 +61,7 @@ def dci_job(rng, entry, index, occ_count=0):
         OCC_CNT=occ_count if occ_count else rng.getrandbits(6), LINK=rng.getrandbits(1), CCE=rng.getrandbits(8),
         AGG=rng.choice((1, 2, 4, 8, 16)), IN_ADDR=rng.getrandbits(40),
         LINK_ADDR=rng.getrandbits(40), OUT_ADDR=rng.getrandbits(40), INDEX=index,
-        BP_LIST=rng.getrandbits(2),
+        BP_LIST=rng.getrandbits(2), QUANT=rng.getrandbits(1),
     )
     return pack(fields, JOB_FIELDS)
 

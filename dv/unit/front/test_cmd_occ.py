@@ -230,6 +230,50 @@ async def test_bp_list_in_key(dut):
 
 
 @cocotb.test()
+async def test_quant_in_key(dut):
+    """QUANT is part of the group key: candidates on one buffer that differ
+    only in it form two groups. Every follower of the QUANT 1 group copies
+    its leader's Q_SHIFT, a filtered record keeps it, and the QUANT 0 group
+    reports 0."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 80000, SEED + 21)
+    source = Source(rng)
+    await firmware.setup()
+    union = (POOL[1], POOL[3], POOL[0], POOL[2])
+    for _ in range(200):
+        template = source.dci(link=0, quant=0)
+        probe = dict(IN_ADDR=template.in_addr, CCE=template.cce, RNTI_CNT=4, QUANT=1,
+                     RNTI=sum(value << (16 * slot) for slot, value in enumerate(union)))
+        shifted = job_result(probe)
+        if shifted["FOUND"] and shifted["Q_SHIFT"]:
+            break
+    else:
+        raise AssertionError("no buffer for which the scheduler model finds an RNTI with a shift")
+    settings = (0, 1, 0, 1, 1, 0, 1, 0)
+    candidates = [member(source, template, [POOL[n % 4]], quant=value)
+                  for n, value in enumerate(settings)]
+    candidates[0].occ_start = 1
+    candidates[0].occ_cnt = len(candidates)
+    await firmware.post(HP, candidates)
+    await finish(dut, firmware, len(candidates))
+    assert roles(firmware) == [ROLE_LEADER, ROLE_LEADER, "follower", "follower", "follower",
+                               "follower", "follower", "follower"]
+    check_records(firmware, scheduler)
+    leaders = {job["INDEX"]: job["QUANT"] for job in scheduler.jobs}
+    assert leaders == {0: 0, 1: 1}, f"jobs sent {leaders}"
+    assert len(firmware.followers) == 6, f"followers {firmware.followers}"
+    for seq, value in enumerate(settings):
+        record = firmware.records[seq]
+        want = shifted["Q_SHIFT"] if value else 0
+        assert record["q_shift"] == want, (
+            f"candidate {seq}: Q_SHIFT {record['q_shift']:#x}, expected {want:#x}")
+    filtered = [seq for seq, value in enumerate(settings)
+                if value and firmware.records[seq]["status"] == 0x01]
+    assert len(filtered) == 3, f"filtered QUANT 1 records {filtered}"
+    watchdog.check()
+
+
+@cocotb.test()
 async def test_start_not_grouped(dut):
     """An occasion start that fails a check, whose read fails, or that
     counts descriptors not yet visible leaves its occasion ungrouped; every
