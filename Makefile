@@ -41,7 +41,7 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test test-long model-test header-test scl-latency occasion occasion-ca bp-target bp-target-short bp-list bp-list-short bp-list-study bler bler-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-long model-test header-test scl-latency occasion occasion-ca bp-target bp-target-short bp-list bp-list-short bp-list-study bler bler-short quant quant-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
@@ -65,6 +65,8 @@ help:
 	@echo "far-weak    false reports of weak PBCH and DCI slots without a codeword"
 	@echo "bler        DCI BLER of the bit-exact list-8 decoder against the float one"
 	@echo "bler-short  the same with fewer codewords (run by ci)"
+	@echo "quant       adaptive LLR quantization: BLER gaps at demapper scales 2 to 16, BP target"
+	@echo "quant-short the same with fewer codewords and stated slack"
 	@echo "elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "mutants     every mutant of dv/mutants/table.csv, status written back"
 	@echo "mutants-ci  the mutants of the units in dv/mutants/ci_units.txt"
@@ -183,9 +185,11 @@ bp-list-study:
 # DCI candidates of noise alone through BP and list-8 SCL with four RNTIs on
 # the bit-exact model at E = 108, 216 and 864: reports seen and the upper
 # estimate of each engine. The same candidates go through the BP list mode
-# (BP_LIST = 3) and SCL with L = 4 and 8. The run fails on any reported DCI
-# and on an estimate above its target (L R 2^-24 for SCL, 2^-22 for BP,
-# L R 2^-27 for BP in the list mode).
+# (BP_LIST = 3) and SCL with L = 4 and 8. The run fails when the reports of an
+# engine and mode exceed the 99 % Poisson bound of the count that its
+# allowance gives for the run's candidates, and on an estimate above its
+# target (L R 2^-24 for SCL, 2^-22 for BP, L R 2^-27 for BP in the list mode).
+# The second run is the adaptive mode (QUANT 1) on bytes at 16 a nat.
 FAR_OUT := $(CURDIR)/build/far
 
 # $(call far_run,ARGUMENTS,REPORT)
@@ -196,21 +200,33 @@ far_run = cd dv/model && $(PYTHON) -m tmg_model.far $(1) > $(FAR_OUT)/$(2); stat
 
 far:
 	@mkdir -p $(FAR_OUT)
-	$(call far_run,--jobs $(JOBS),far.txt)
+	@failed=0; \
+	( $(call far_run,--jobs $(JOBS),far.txt) ) || failed=1; \
+	( $(call far_run,--quant --scale 16 --jobs $(JOBS),far_quant.txt) ) || failed=1; \
+	exit $$failed
 
 far-short:
 	@mkdir -p $(FAR_OUT)
-	$(call far_run,--short --jobs 2,far_short.txt)
+	@failed=0; \
+	( $(call far_run,--short --jobs 2,far_short.txt) ) || failed=1; \
+	( $(call far_run,--short --quant --scale 16 --jobs 2,far_quant_short.txt) ) || failed=1; \
+	exit $$failed
 
 # PBCH and single-RNTI DCI slots that carry no codeword, weak (K or more small
 # nonzero LLRs) or of AWGN far below the operating point, through BP with and
 # without the list mode and through SCL with L = 4 and 8, over BP_SHIFT, seeds,
-# amplitudes and gates. The run fails on any report.
+# amplitudes and gates, in mode 0 and in the adaptive mode at 16 a nat. The
+# run fails on any report.
+far_weak_run = cd dv/model && $(PYTHON) -m tmg_model.far_weak --short --jobs 2 $(1) \
+               > $(FAR_OUT)/$(2); status=$$?; tail -30 $(FAR_OUT)/$(2); exit $$status
+
 .PHONY: far-weak
 far-weak:
 	@mkdir -p $(FAR_OUT)
-	cd dv/model && $(PYTHON) -m tmg_model.far_weak --short --jobs 2 > $(FAR_OUT)/far_weak.txt; \
-	  status=$$?; tail -30 $(FAR_OUT)/far_weak.txt; exit $$status
+	@failed=0; \
+	( $(call far_weak_run,,far_weak.txt) ) || failed=1; \
+	( $(call far_weak_run,--quant --scale 16,far_weak_quant.txt) ) || failed=1; \
+	exit $$failed
 
 # ---------------------------------------------------------------------------
 # BLER of the bit-exact model
@@ -240,6 +256,28 @@ bler-short:
 	( $(call bler_run,$(BLER_216) --codewords 1000,e216_short.txt) ) || failed=1; \
 	( $(call bler_run,$(BLER_864) --codewords 1000,e864_short.txt) ) || failed=1; \
 	exit $$failed
+
+# ---------------------------------------------------------------------------
+# Adaptive LLR quantization
+# ---------------------------------------------------------------------------
+# DCI with K = 64, four RNTIs, L = 8, demapper scales 2, 4, 8 and 16, rate
+# recovery in mode 0 and in the adaptive mode at the reset QUANT_M, E = 108,
+# 216, 864 and linked pairs at 864. The run fails when an adaptive gap at
+# c = 4, 8 or 16 and E = 216 or 864 exceeds 0.25 dB, or when the BP target
+# misses at c = 16. The short run has E = 216 and 864 only, 1,000 codewords a
+# point, and slack of 0.15 dB, 5 % and half an iteration.
+QUANT_OUT := $(CURDIR)/build/quant
+
+.PHONY: quant quant-short
+quant:
+	@mkdir -p $(QUANT_OUT)
+	cd dv/model && $(PYTHON) -m tmg_model.quant --jobs $(JOBS) > $(QUANT_OUT)/quant.txt; \
+	  status=$$?; cat $(QUANT_OUT)/quant.txt; exit $$status
+
+quant-short:
+	@mkdir -p $(QUANT_OUT)
+	cd dv/model && $(PYTHON) -m tmg_model.quant --short --jobs 2 > $(QUANT_OUT)/quant_short.txt; \
+	  status=$$?; cat $(QUANT_OUT)/quant_short.txt; exit $$status
 
 # ---------------------------------------------------------------------------
 # CI

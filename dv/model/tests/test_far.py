@@ -1,6 +1,8 @@
 # ---------------------------------------------------------------------------
 # test_far.py : false-report measurement self-checks
 # ---------------------------------------------------------------------------
+import math
+
 import numpy as np
 import pytest
 
@@ -75,7 +77,7 @@ def entry(count, **fields):
     return base
 
 
-BITS = {216: 16, 864: 16}
+BITS = {108: 16, 216: 16, 864: 16}
 
 
 def test_verdict_fails_on_a_report_or_an_estimate_above_target():
@@ -104,6 +106,57 @@ def test_verdict_on_the_final_check_figure():
     # the same mean from 40 candidates is not significant
     few = entry(40, scl_tests=8, scl_tests_squared=8)
     assert far.verdict({("awgn", 216, "crc"): few}, BITS)[0]
+
+
+# ---------------------------------------------------------------------------
+# Judgement of the reports seen
+# ---------------------------------------------------------------------------
+def poisson_cdf(count, expected):
+    return sum(math.exp(-expected) * expected ** k / math.factorial(k) for k in range(count + 1))
+
+
+@pytest.mark.parametrize("expected, bound", [
+    (0.0, 0), (0.01, 0), (0.0101, 1),
+    (120_000 * 2.0 ** -19, 2), (120_000 * 2.0 ** -22, 1), (1.0, 4), (10.0, 18)])
+def test_poisson_bound(expected, bound):
+    assert far.poisson_bound(expected) == bound
+    assert poisson_cdf(bound, expected) >= 0.99
+    if bound:
+        assert poisson_cdf(bound - 1, expected) < 0.99
+
+
+def test_reports_judged_over_the_run():
+    # 120,000 candidates over six points: SCL at L R 2^-24 expects 0.23 and
+    # allows two, BP at 2^-22 expects 0.03 and allows one
+    points = [("awgn", E, "crc") for E in (108, 216, 864)]
+    points += [("uniform", E, "crc") for E in (108, 216, 864)]
+
+    def totals(**fields):
+        run = {point: entry(20_000) for point in points}
+        run[points[2]] = entry(20_000, **fields)
+        return run
+
+    rows = {(name, engine): row for name, engine, *row in far.judgements(totals())}
+    count, seen, expected, bound = rows[("crc", "SCL")]
+    assert (count, seen, bound) == (120_000, 0, 2)
+    assert expected == pytest.approx(0.2289, abs=1e-4)
+    assert rows[("crc", "BP")][3] == 1
+    assert far.verdict(totals(scl_false=2), BITS)[0]
+    assert far.verdict(totals(bp_false=1), BITS)[0]
+    for field, value in (("scl_false", 3), ("bp_false", 2)):
+        passed, reasons = far.verdict(totals(**{field: value}), BITS)
+        assert not passed and len(reasons) == 1 and "Poisson bound" in reasons[0], reasons
+
+    # each mode is judged on its own candidates: 20,000 expect 0.04 and allow one
+    run = totals(scl_false=2)
+    run[("awgn", 216, "both")] = entry(20_000, scl_false=2)
+    passed, reasons = far.verdict(run, BITS)
+    assert not passed and "TERM both SCL" in reasons[0]
+
+
+def test_list_mode_allowances():
+    assert far.allowances(far.list_name("crc", 4)) == {"SCL": 2.0 ** -20, "BP": 2.0 ** -23}
+    assert far.allowances("both") == {"SCL": 2.0 ** -19, "BP": 2.0 ** -22}
 
 
 def test_targets():
@@ -247,6 +300,21 @@ def test_noise_candidates():
     expected, _ = ratercv.recover(np.zeros((1, 216), dtype=np.int64), tables.K, tables.N)
     assert slot.shape == (50, tables.N) and not empty.any()
     assert not (slot == expected).all(axis=1).any()
+
+
+def test_adaptive_noise_candidates():
+    tables = far.dci_tables(216)
+    slot, empty = far.noise_candidates(far.AWGN, tables, 50, np.random.default_rng(SEED), 16, 1)
+    rng = np.random.default_rng(SEED)
+    variance = 10.0 ** (-far.POINTS[216] / 10.0)
+    received = rng.normal(0.0, np.sqrt(variance / 2.0), (50, 216))
+    data = channel.quantize(2.0 * np.sqrt(2.0) * received / variance, 16).astype(np.int64)
+    expected, expected_empty, shift = ratercv.recover(data, tables.K, tables.N, quant=1,
+                                                      with_shift=True)
+    assert np.array_equal(slot, expected) and np.array_equal(empty, expected_empty)
+    assert (shift > 0).all()
+    plain, _ = far.noise_candidates(far.AWGN, tables, 50, np.random.default_rng(SEED), 16)
+    assert not np.array_equal(slot, plain)
 
 
 def test_empty_candidates_are_not_decoded():

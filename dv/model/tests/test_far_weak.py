@@ -110,3 +110,25 @@ def test_any_report_fails_the_run():
     assert len(failures) == 1 and "reports at 1 of 1 settings" in failures[0]
     summary = lines[lines.index("=== summary") + 2].split()
     assert summary[:4] == ["pbch", "1", "4", "1"]
+
+
+@pytest.mark.parametrize("code", ["pbch", "dci108", "dci864"])
+def test_adaptive_mode_scales_weak_slots_up(code):
+    # a mean magnitude below M / 4 takes the largest gain, 4
+    tables = far_weak.code_tables(code)
+    data = far_weak.candidate_bytes(code, "weak K+8", 8, np.random.default_rng(SEED))
+    plain, _ = ratercv.recover(data, tables.K, tables.N)
+    slot, empty, shift = ratercv.recover(data, tables.K, tables.N, quant=1, with_shift=True)
+    assert (shift == ratercv.SHIFT_MIN).all() and not empty.any()
+    received = np.abs(plain) != bp.CHANNEL_MAX
+    assert np.array_equal(slot[received], 4 * plain[received])
+    assert np.array_equal(slot[~received], plain[~received])
+
+
+def test_awgn_bytes_at_demapper_scale():
+    plain = far_weak.candidate_bytes("dci216", "awgn -6.00 dB", 8, np.random.default_rng(SEED))
+    fine = far_weak.candidate_bytes("dci216", "awgn -6.00 dB", 8, np.random.default_rng(SEED),
+                                    scale=16)
+    inside = np.abs(fine) < 127
+    assert inside.mean() > 0.5
+    assert (np.abs(fine[inside] - 4 * plain[inside]) <= 2).all()

@@ -8,12 +8,18 @@ through list-8 SCL, with four RNTIs each. The run counts the reports seen
 and forms an upper estimate of the false-report rate of each engine from the
 CRC tests that the same decoders made. The same candidates also go through
 the BP list mode (BP_LIST = 3, registers at reset) followed by SCL with
-L = 4 and L = 8. It fails on any report seen and on an estimate above its
-target. Run ``python3 -m tmg_model.far --help`` from
-dv/model.
+L = 4 and L = 8. With ``--quant`` rate recovery runs in the adaptive mode
+on bytes of the demapper scale ``--scale``.
+
+A design that meets its allowance still reports now and then, so the
+reports seen of each engine and mode pass when they are within the 99 %
+Poisson bound of the count that the allowance gives for the run's
+candidates. The run fails on more reports than that and on an estimate above
+its target. Run ``python3 -m tmg_model.far --help`` from dv/model.
 """
 
 import argparse
+import math
 import multiprocessing
 import sys
 import time
@@ -58,28 +64,29 @@ RUNS = {"long": 20_000, "short": 500}
 SCL_TARGET = LIST_SIZE * len(RNTIS)
 BP_TARGET = 4
 UNIT = 2.0 ** -CRC_BITS
-
+CONFIDENCE = 0.99
 
 
 # ---------------------------------------------------------------------------
 # Candidates of noise alone
 # ---------------------------------------------------------------------------
-def noise_candidates(source, tables, count, rng):
+def noise_candidates(source, tables, count, rng, scale=channel.LLR_SCALE, quant=0):
     """Store slots and empty flags of candidates that carry no codeword.
 
     AWGN is the demapper output for noise alone at the E's SCL BLER 1e-3
-    point. UNIFORM draws every LLR byte uniformly from -128 to 127, so most
-    of the slot sits at the 6-bit limit.
+    point, at demapper scale ``scale``. UNIFORM draws every LLR byte
+    uniformly from -128 to 127, so most of the slot sits at the 6-bit limit.
+    ``quant`` is the descriptor's QUANT, with QUANT_M at reset.
     """
     if source == AWGN:
         variance = 10.0 ** (-POINTS[tables.E] / 10.0)
         received = rng.normal(0.0, np.sqrt(variance / 2.0), (count, tables.E))
-        llr = channel.quantize(2.0 * np.sqrt(2.0) * received / variance)
+        llr = channel.quantize(2.0 * np.sqrt(2.0) * received / variance, scale)
     elif source == UNIFORM:
         llr = rng.integers(-128, 128, (count, tables.E))
     else:
         raise ValueError(f"unknown source {source}")
-    return ratercv.recover(llr.astype(np.int64), tables.K, tables.N)
+    return ratercv.recover(llr.astype(np.int64), tables.K, tables.N, quant=quant)
 
 
 # ---------------------------------------------------------------------------
@@ -464,10 +471,10 @@ def dci_tables(E):
 
 
 def run_chunk(item):
-    source, E, count, seed = item
+    source, E, count, seed, scale, quant = item
     tables = dci_tables(E)
     rng = np.random.default_rng(seed)
-    slot, empty = noise_candidates(source, tables, count, rng)
+    slot, empty = noise_candidates(source, tables, count, rng, scale, quant)
     counts, final_bits = measure(slot, empty, tables)
     sums = {}
     for name, mode in counts.items():
@@ -490,14 +497,14 @@ def run_chunk(item):
     return source, E, final_bits, sums
 
 
-def work_items(total, seed, es_list=None):
+def work_items(total, seed, es_list=None, scale=channel.LLR_SCALE, quant=0):
     items = []
     for source_index, source in enumerate(SOURCES):
         for E in sorted(POINTS if es_list is None else es_list):
             for index, start in enumerate(range(0, total, CHUNK)):
                 sequence = np.random.SeedSequence([seed, E, source_index, index])
                 items.append((source, E, min(CHUNK, total - start),
-                              int(sequence.generate_state(1)[0])))
+                              int(sequence.generate_state(1)[0]), scale, quant))
     return items
 
 
@@ -541,8 +548,9 @@ def final_check_low(entry, final_bits, sigmas=3.0):
 
 
 def verdict(totals, final_bits):
-    """(passed, reasons): a report seen, an estimate above its target or a recount
-    error fails the run. Targets are compared as integers in units of 2^-24. The
+    """(passed, reasons): more reports of an engine and mode than the Poisson
+    bound of its allowance, an estimate above its target or a recount error
+    fails the run. Targets are compared as integers in units of 2^-24. The
     final-check figure also fails the run when it lies above the SCL target by
     more than three standard errors, because the estimate assumes that every
     CRC bit passes with probability one half."""
@@ -553,13 +561,9 @@ def verdict(totals, final_bits):
             continue
         count = entry["candidates"]
         where = f"{source} E={E} TERM {name}"
-        false = entry["bp_false"] + entry["scl_false"]
         if count == 0:
             reasons.append(f"{where}: no candidate ran")
             continue
-        if false:
-            reasons.append(f"{where}: {false} false reports "
-                           f"({entry['bp_false']} BP, {entry['scl_false']} SCL)")
         if entry["scl_charge"] > SCL_TARGET * count:
             reasons.append(f"{where}: SCL estimate {entry['scl_charge'] * UNIT / count:.3e} "
                            f"above L R 2^-24 = {SCL_TARGET * UNIT:.3e}")
@@ -574,21 +578,69 @@ def verdict(totals, final_bits):
         if entry["recount_errors"]:
             reasons.append(f"{where}: {entry['recount_errors']} candidates where the CRC "
                            f"recount of the tested words disagrees with the model")
+    for name, engine, count, seen, expected, bound in judgements(totals):
+        if seen > bound:
+            reasons.append(f"TERM {name} {engine}: {seen} false reports in {count} candidates, "
+                           f"above {bound}, the {100 * CONFIDENCE:g} % Poisson bound of "
+                           f"{expected:.3f} expected")
     return not reasons, reasons
 
 
+def poisson_bound(expected, confidence=CONFIDENCE):
+    """Smallest k with P(X <= k) >= confidence for X Poisson with mean expected."""
+    term = math.exp(-expected)
+    total = term
+    bound = 0
+    while total < confidence:
+        bound += 1
+        term *= expected / bound
+        total += term
+    return bound
+
+
+def allowances(name):
+    """False reports allowed a candidate, by engine, in one mode."""
+    if name in MODES:
+        return {"SCL": SCL_TARGET * UNIT, "BP": BP_TARGET * UNIT}
+    list_size = int(name.rsplit("=", 1)[1])
+    return {"SCL": list_size * len(RNTIS) * UNIT, "BP": list_size * len(RNTIS) * 2.0 ** -27}
+
+
+def judgements(totals):
+    """(mode, engine, candidates, reports seen, expected count, bound) over the run."""
+    present = {name for _, _, name in totals}
+    names = [name for name in MODES if name in present] + sorted(present - set(MODES))
+    rows = []
+    for name in names:
+        entries = [entry for (_, _, mode), entry in totals.items() if mode == name]
+        count = sum(entry["candidates"] for entry in entries)
+        for engine, allowance in allowances(name).items():
+            seen = sum(entry[f"{engine.lower()}_false"] for entry in entries)
+            expected = allowance * count
+            rows.append((name, engine, count, seen, expected, poisson_bound(expected)))
+    return rows
+
+
+def judgement_lines(totals):
+    lines = [f"Reports seen against the {100 * CONFIDENCE:g} % Poisson bound of the count that "
+             f"the allowance gives for the run's candidates:",
+             f"{'TERM':<16}{'engine':>7}{'allowance':>11}{'cand':>8}{'seen':>6}"
+             f"{'expected':>10}{'bound':>7}"]
+    for name, engine, count, seen, expected, bound in judgements(totals):
+        allowance = allowances(name)[engine]
+        lines.append(f"{name:<16}{engine:>7}{allowance:>11.2e}{count:>8d}{seen:>6d}"
+                     f"{expected:>10.4f}{bound:>7d}{'' if seen <= bound else '  FAIL'}")
+    return lines
+
+
 def list_verdict(source, E, name, entry):
-    """Reasons to fail one list-mode point: a report, BP above L R 2^-27, a recount error."""
+    """Reasons to fail one list-mode point: BP above L R 2^-27, a recount error."""
     reasons = []
     count = entry["candidates"]
     list_size = int(name.rsplit("=", 1)[1])
     where = f"{source} E={E} TERM {name}"
     if count == 0:
         return [f"{where}: no candidate ran"]
-    false = entry["bp_false"] + entry["scl_false"]
-    if false:
-        reasons.append(f"{where}: {false} false reports ({entry['bp_false']} BP, "
-                       f"{entry['scl_false']} SCL)")
     # words R 2^-24 <= L R 2^-27, compared as integers
     if entry["bp_words"] * 8 > list_size * count:
         reasons.append(f"{where}: BP estimate {entry['bp_words'] * len(RNTIS) * UNIT / count:.3e}"
@@ -642,13 +694,6 @@ def report_lines(totals, final_bits):
                     f"{name:<5}{f['bp_iters']:>6.2f}{f['bp_words']:>9.4f}"
                     f"{f['bp_estimate']:>10.2e}{f['scl_estimate']:>10.3e}{f['scl_late']:>10.2e}"
                     f"{f['scl_tests']:>10.4f}{f['scl_final']:>10.2e}{f['false']:>6d}")
-    for name in MODES:
-        entries = [entry for (source, E, mode), entry in totals.items() if mode == name]
-        count = sum(entry["candidates"] for entry in entries)
-        bp_false = sum(entry["bp_false"] for entry in entries)
-        scl_false = sum(entry["scl_false"] for entry in entries)
-        lines.append(f"TERM {name}: {bp_false + scl_false} false reports in {count} "
-                     f"candidates ({bp_false} BP, {scl_false} SCL)")
     return lines
 
 
@@ -661,11 +706,15 @@ def main(argv=None):
                         choices=sorted(POINTS))
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--quant", action="store_true",
+                        help="adaptive mode (QUANT 1, QUANT_M at reset)")
+    parser.add_argument("--scale", type=float, default=channel.LLR_SCALE,
+                        help="demapper bytes a nat of the AWGN candidates")
     args = parser.parse_args(argv)
 
     total = args.candidates or RUNS["short" if args.short else "long"]
     start = time.time()
-    items = work_items(total, args.seed, args.e)
+    items = work_items(total, args.seed, args.e, args.scale, int(args.quant))
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
             totals, final_bits = accumulate(pool.imap_unordered(run_chunk, items))
@@ -675,7 +724,9 @@ def main(argv=None):
     print(f"False reports of DCI candidates of noise alone: K={PAYLOAD + CRC_BITS} "
           f"L={LIST_SIZE}, {len(RNTIS)} RNTIs, BP_ITER {BP_CRC.iter_cap} BP_SCALE "
           f"{BP_CRC.scale}, BP_SHIFT {BP_CRC.shift} BP_STABLE {BP_CRC.stable} BP_OSC "
-          f"{BP_CRC.osc} BP_NOPROG {BP_CRC.noprog}, seed {args.seed}")
+          f"{BP_CRC.osc} BP_NOPROG {BP_CRC.noprog}, seed {args.seed}; demapper scale "
+          f"{args.scale:g}, QUANT {int(args.quant)}"
+          + (f" (QUANT_M {ratercv.TARGET_RESET})" if args.quant else ""))
     print(f"Figures a candidate. BP est is the distinct words whose CRC BP tested times "
           f"R 2^-24 (target {BP_TARGET * UNIT:.3e}). SCL est charges every (path, RNTI) "
           f"pair 2^-b when it enters the list, b the CRC bits still ahead of it (target "
@@ -693,6 +744,8 @@ def main(argv=None):
           f"est is the distinct words whose CRC BP tested over every attempt times R 2^-24 "
           f"(target L R 2^-27):")
     for line in list_report_lines(totals):
+        print(line)
+    for line in judgement_lines(totals):
         print(line)
     passed, reasons = verdict(totals, final_bits)
     for reason in reasons:

@@ -10,7 +10,8 @@ The sweep covers BP_SHIFT 0 to 2, BP_LIST 0 and 3, BP_AMP 0 to 31, several
 seeds and gates. It counts the reports of each engine, the attempts 0 that
 the all-zero input rule ends, and the later attempts that run on an
 all-zero shifted input, which the rule leaves alone. Any report fails the
-run.
+run. With ``--quant`` rate recovery runs in the adaptive mode, and the AWGN
+sources are written at the demapper scale ``--scale``.
 
 Run it from dv/model as ``python3 -m tmg_model.far_weak --short --jobs 2``
 (100 candidates a source and 20 BP settings a shift, about 9 minutes on two
@@ -169,14 +170,15 @@ def weak_bytes(tables, count, rng, extra, values, twos):
     return data
 
 
-def candidate_bytes(code, source, count, rng):
-    """LLR bytes (count, E) of one noise source."""
+def candidate_bytes(code, source, count, rng, scale=channel.LLR_SCALE):
+    """LLR bytes (count, E) of one noise source, AWGN at demapper scale ``scale``."""
     tables = code_tables(code)
     if source.startswith("awgn"):
         db = float(source.split()[1])
         variance = 10.0 ** (-db / 10.0)
         received = rng.normal(0.0, np.sqrt(variance / 2.0), (count, tables.E))
-        return channel.quantize(2.0 * np.sqrt(2.0) * received / variance).astype(np.int64)
+        llr = 2.0 * np.sqrt(2.0) * received / variance
+        return channel.quantize(llr, scale).astype(np.int64)
     if source == "uniform bytes":
         return rng.integers(-128, 128, (count, tables.E))
     for name, extra, values, twos in WEAK:
@@ -269,12 +271,12 @@ def worst_rnti(slot, tables, settings, first):
 # One work item
 # ---------------------------------------------------------------------------
 def run_chunk(item):
-    code, source, count, seed, full = item
+    code, source, count, seed, full, scale, quant = item
     rng = np.random.default_rng(seed)
     tables = code_tables(code)
-    data = candidate_bytes(code, source, count, rng)
+    data = candidate_bytes(code, source, count, rng, scale)
     rntis = (draw_rnti(rng),) if tables.job_type == JOB_DCI else ()
-    slot, empty = ratercv.recover(data, tables.K, tables.N)
+    slot, empty = ratercv.recover(data, tables.K, tables.N, quant=quant)
     decoded = slot[~empty]
     jobs = decoded.shape[0]
     sums = {}
@@ -333,14 +335,14 @@ def run_chunk(item):
     return code, source, sums, potentials, worst, recheck, jobs, rntis
 
 
-def work_items(codes, total, seed, full):
+def work_items(codes, total, seed, full, scale=channel.LLR_SCALE, quant=0):
     items = []
     for code_index, code in enumerate(codes):
         for source_index, source in enumerate(source_names(code)):
             for index, start in enumerate(range(0, total, CHUNK)):
                 sequence = np.random.SeedSequence([seed, code_index, source_index, index])
                 items.append((code, source, min(CHUNK, total - start),
-                              int(sequence.generate_state(1)[0]), full))
+                              int(sequence.generate_state(1)[0]), full, scale, quant))
     return items
 
 
@@ -502,11 +504,15 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=1, choices=(1, 2),
                         help="worker processes, at most 2")
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--quant", action="store_true",
+                        help="adaptive mode (QUANT 1, QUANT_M at reset)")
+    parser.add_argument("--scale", type=float, default=channel.LLR_SCALE,
+                        help="demapper bytes a nat of the AWGN sources")
     args = parser.parse_args(argv)
 
     total = args.candidates or RUNS["short" if args.short else "long"]
     full = not args.short
-    items = work_items(args.codes, total, args.seed, full)
+    items = work_items(args.codes, total, args.seed, full, args.scale, int(args.quant))
     begin = time.time()
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
@@ -516,7 +522,10 @@ def main(argv=None):
     totals, potentials, worst, rechecks = accumulate(results)
     lines, failures = report(totals, potentials, worst, rechecks, args.codes)
     print(f"far_weak: {total} candidates a source, {len(list_points(full))} BP settings a "
-          f"shift, BP_SHIFT {SHIFTS}, seed {args.seed}, {time.time() - begin:.0f} s")
+          f"shift, BP_SHIFT {SHIFTS}, seed {args.seed}, AWGN at demapper scale {args.scale:g}, "
+          f"QUANT {int(args.quant)}"
+          + (f" (QUANT_M {ratercv.TARGET_RESET})" if args.quant else "")
+          + f", {time.time() - begin:.0f} s")
     print("\n".join(lines))
     if failures:
         print("")
