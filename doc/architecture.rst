@@ -336,6 +336,14 @@ among them. Each path alive at the end has passed all 24 parity bits with the RN
 holds, so a candidate of noise alone with R RNTIs ends with at most L R 2^-24 alive (path,
 RNTI) pairs on average.
 
+A design that meets this allowance still reports now and then: 120,000 noise-only candidates
+at L = 8 and R = 4 expect 0.23 reports. ``make far`` therefore judges the reports seen of each
+engine and termination mode against the count that the allowance gives for all candidates of
+the run. They pass when they are at most the 99 % Poisson bound of that count, the smallest k
+with P(X <= k) >= 0.99 for a Poisson count X of that mean (two in the example above, and one
+for BP's 2^-22 on the same candidates). The upper estimate of each point must also lie within
+the allowance.
+
 The job ends at once as not found when no path in the list is alive. This is tested after
 the check of every leaf and after every sort, because a sort can fill the list with the
 children of dead paths when their values are smaller than those of every child of the
@@ -782,8 +790,9 @@ pass tests the CRC of about 0.105 distinct words a noise-only candidate (``make 
 is at most L/8. At L = 4 that allows m up to about 3.7, which ``BP_LIST`` = 3 cannot exceed.
 At L = 1 and 2 it would fail for m above 0.19 and 1.4, hence the field check of section
 11.1. ``make far`` runs the list mode with ``BP_LIST`` 3 at the reset registers on the
-noise-only candidates of its single-pass points, followed by SCL with L = 4 and L = 8, and
-fails on any report or on a BP estimate above L R 2^-27.
+noise-only candidates of its single-pass points, followed by SCL with L = 4 and L = 8. It
+judges the reports seen as in section 6.6, with L R 2^-27 for BP and L R 2^-24 for SCL at
+each list size, and fails on a BP estimate above L R 2^-27.
 
 The figures of ``make far`` for the list mode with ``TERM`` CRC, the mode with the larger
 estimate, are given in the following table, for 20,000 candidates a point at the single
