@@ -221,6 +221,8 @@ module tmg_cmd_cpl (
   reg  [     RECORD_W-1:0] record;
   reg  [     RECORD_W-1:0] record_reg;
   reg  [       ADDR_W-1:0] addr_reg;
+  reg  [     ADDR_W-1:5] base_reg;
+  wire [              4:0] unused_base;
 
   assign seq = ring_reg ? head_seq[SEQ_W+:SEQ_W] : head_seq[0+:SEQ_W];
   assign tag = ring_reg ? head_tag[TAG_W+:TAG_W] : head_tag[0+:TAG_W];
@@ -252,10 +254,24 @@ module tmg_cmd_cpl (
     end
   end
 
+  // The ring base is taken on the set-up pulse, which keeps the base register
+  // of the register file off the address adder. A set-up is accepted only
+  // while no record is pending, and the register file raises the pulse in
+  // the first cycle that shows the new base.
+  assign unused_base = cq_base[4:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      base_reg <= {(ADDR_W - 5) {1'b0}};
+    end else if (cq_setup_pulse) begin
+      base_reg <= cq_base[ADDR_W-1:5];
+    end
+  end
+
   always @(posedge clk) begin
     if (state_reg == STATE_BUILD) begin
       record_reg <= record;
-      addr_reg   <= cq_base + {{(ADDR_W - RING_IDX_W - 5) {1'b0}}, pi_reg, 5'd0};
+      addr_reg   <= {base_reg + {{(ADDR_W - RING_IDX_W - 5) {1'b0}}, pi_reg}, 5'd0};
     end
   end
 

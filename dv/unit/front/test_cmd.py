@@ -16,7 +16,7 @@ from front_spec import (
     ABORTED, CHECK_CODES, CTRL_HP_ABORT, CTRL_HP_EN, CTRL_NP_ABORT, CTRL_NP_EN, DCI,
     ERR_DESC_DECERR, ERR_DESC_SLVERR, HP, IRQ_FATAL, IRQ_HP_DRAINED, IRQ_NP_DRAINED, IRQ_RECORD,
     NP, PBCH, RING_REGS, STATUS_CQ_FULL, STATUS_FATAL, STATUS_HALTED, STATUS_HP_ABORTING,
-    STATUS_HP_BUSY, STATUS_HP_DRAINED, STATUS_NP_DRAINED, UCI, UNSUPPORTED,
+    STATUS_HP_BUSY, STATUS_HP_DRAINED, STATUS_NP_BUSY, STATUS_NP_DRAINED, UCI, UNSUPPORTED,
     ROLE_FOLLOWER, ROLE_LEADER, ROLE_NONE, Descriptor, addr, expected_check, filter_outcome,
     has_decode_outcome, own_rntis, parse_record, plan_occasions,
 )
@@ -994,4 +994,53 @@ async def test_reset_in_traffic(dut):
     check_records(firmware, scheduler)
     records, error = check_record_writes(writer, CQ_BASE + 0x10000, 32)
     assert (records, error) == (12, None)
+    watchdog.check()
+
+
+@cocotb.test()
+async def test_cq_setup_moves_records(dut):
+    """A completion ring set up again while the block is idle takes every
+    later record at its new base from slot 0 with phase 1, also the first
+    records after the enable that follows the set-up at once."""
+    rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
+        dut, 100000, SEED + 9)
+    source = Source(rng)
+    await firmware.setup()
+    await firmware.post(HP, [source.dci() for _ in range(5)])
+    await firmware.post(NP, [source.pbch() for _ in range(2)])
+    await firmware.wait_records(7)
+    await cycles(dut, 50)
+    assert check_record_writes(writer, CQ_BASE, firmware.size["CQ"]) == (7, None)
+
+    # Rings off and idle, descriptors waiting, then a new completion ring
+    # and the enable right after it
+    await apb.write(addr("CTRL"), 0)
+    while await apb.read(addr("STATUS")) & (STATUS_HP_BUSY | STATUS_NP_BUSY):
+        await cycles(dut, 4)
+    firmware.consuming = False
+    await firmware.post(HP, [source.dci() for _ in range(6)])
+    await firmware.post(NP, [source.uci(), source.pbch()])
+    writer.log.clear()
+    moved = CQ_BASE + 0x2_0000_0400
+    firmware.base["CQ"] = moved
+    firmware.size["CQ"] = 16
+    firmware.cq_ci = 0
+    firmware.phase = 1
+    memory.write(moved, bytes(32 * 16))
+    # The low base word goes last, so the last set-up pulse is the one that
+    # brings the new low address bits
+    base_lo, base_hi, size, _, _ = RING_REGS["CQ"]
+    await apb.write(addr(size), 16)
+    await apb.write(addr(base_hi), moved >> 32)
+    await apb.write(addr(base_lo), moved & 0xFFFFFFFF)
+    assert await apb.read(addr("CQ_PI")) == 0
+    await apb.write(addr("CTRL"), CTRL_HP_EN | CTRL_NP_EN)
+    firmware.consuming = True
+    await firmware.wait_records(15)
+    await cycles(dut, 50)
+    assert check_record_writes(writer, moved, 16) == (8, None)
+    assert await apb.read(addr("CQ_PI")) == 8
+    old = [parse_record(memory.read(CQ_BASE + 32 * slot, 32)) for slot in range(7, 9)]
+    assert all(record["phase"] == 0 for record in old), "a record went to the old ring"
+    check_records(firmware, scheduler)
     watchdog.check()
