@@ -222,7 +222,9 @@ class RateRecoveryBench:
         first += 1 + self.rng.randrange(self.max_latency + 1)
         for index in range(count):
             chunk = raw[BEAT_BYTES * index:BEAT_BYTES * (index + 1)]
-            data = int.from_bytes(chunk.ljust(BEAT_BYTES, b"\0"), "little")
+            # bytes past the buffer end are undefined, so they carry noise
+            padding = bytes(self.rng.getrandbits(8) for _ in range(BEAT_BYTES - len(chunk)))
+            data = int.from_bytes(chunk + padding, "little")
             last = int(index == count - 1)
             # rsp_err is defined only with rsp_last, so other beats carry noise
             err = self.errors.get(addr, RESP_OKAY) if last else self.rng.getrandbits(2)
