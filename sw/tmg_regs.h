@@ -44,6 +44,7 @@
 #define TMG_REG_BP_AMP          0x0C0u
 #define TMG_REG_BP_SEED         0x0C4u
 #define TMG_REG_BP_GATE         0x0C8u
+#define TMG_REG_QUANT_M         0x0D0u
 
 #define TMG_ID_VALUE            0x544D4701u
 
@@ -59,6 +60,7 @@
 #define TMG_BP_AMP_RESET        0x2u
 #define TMG_BP_SEED_RESET       0xACE1u
 #define TMG_BP_GATE_RESET       0x00030004u
+#define TMG_QUANT_M_RESET       0x8u
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
@@ -74,6 +76,11 @@
 #define TMG_BP_GATE_FLIPS(v)    ((v) & 0x3FFu)
 #define TMG_BP_GATE_CONV        (1u << 16)
 #define TMG_BP_GATE_OSC         (1u << 17)
+
+/* ===========================================================================
+ * Adaptive LLR quantization: QUANT_M (write only while no decode job is in flight)
+ * =========================================================================== */
+#define TMG_QUANT_M_MASK        0x0000001Fu   /* target mean magnitude M */
 
 /* ===========================================================================
  * Error unit: ECC_FIRST and ECC_INJECT
@@ -162,6 +169,7 @@
 #define TMG_D_OCC_START         (1u << 4)
 #define TMG_D_LINK              (1u << 5)
 #define TMG_D_BP_EN             (1u << 6)
+#define TMG_D_QUANT             (1u << 7)   /* adaptive quantization, DCI and PBCH */
 #define TMG_D_TERM_SHIFT        8
 #define TMG_D_TERM_MASK         0x3u
 #define TMG_D_LIST_SHIFT        10
@@ -276,6 +284,9 @@
 #define TMG_R_METRIC_MASK       0x3FFu
 #define TMG_R_BP_EXTRA_SHIFT    24
 #define TMG_R_BP_EXTRA_MASK     0x3u     /* extra BP attempts run */
+#define TMG_R_Q_SHIFT_SHIFT     26
+#define TMG_R_Q_SHIFT_MASK      0xFu     /* shift s, two's complement -2 to +4 */
+#define TMG_R_Q_SHIFT_VALUE(f)  ((int)((f) ^ 0x8u) - 8)   /* field to signed s */
 
 /* Word 3 */
 #define TMG_R_LEADER_SHIFT      0

@@ -51,6 +51,7 @@ HEADER_ONLY = {
     "TMG_R_WORD_LEADER": "record word 3",
     "TMG_R_LEADER_SHIFT": "LEADER is word 3 bits 9:0 (record table)",
     "TMG_R_LEADER_MASK": "LEADER is word 3 bits 9:0 (record table)",
+    "TMG_R_Q_SHIFT_VALUE": "Q_SHIFT field as a signed shift (test_quant)",
 }
 
 # Definition names and header names that differ in more than the prefix
@@ -295,7 +296,7 @@ def test_error_unit_fields(defs, header, spec):
 
 def parse_list_mode_table(text):
     """Register, field, (lsb, width) and reset of the list-mode register table."""
-    section = text.split("3.9 BP list mode", 1)[1].split("\n4. Descriptors", 1)[0]
+    section = text.split("3.9 BP list mode", 1)[1].split("\n3.10 ", 1)[0]
     rows = []
     for line in section.splitlines():
         match = re.match(r"``(\w+)``\s+(\d+)(?::(\d+))?\s+``(\w+)``\s+(0x[0-9A-F]+|\d+)\s", line)
@@ -344,6 +345,39 @@ def test_list_mode_registers(defs, header, spec):
         assert int(previous) == int(number) - 1
         assert defs[f"BP_HASH_ROT{number}"] == int(rotation), f"round {number} rotation"
         assert defs[f"BP_HASH_C{number}"] == int(constant, 16), f"round {number} constant"
+
+
+def test_quant(defs, header, spec):
+    plain, _ = header
+    section = spec.split("3.10 Adaptive LLR quantization", 1)[1].split("\n4. Descriptors", 1)[0]
+    rows = re.findall(r"^``QUANT_M``\s+(\d+):(\d+)\s+``(\w+)``\s+(0x[0-9A-F]+|\d+)\s", section, re.M)
+    assert len(rows) == 1, f"QUANT_M table rows {rows}"
+    high, low, field, reset = rows[0]
+    width = int(high) - int(low) + 1
+    assert (field, int(low)) == ("M", 0)
+    assert defs["QUANT_M_W"] == width
+    assert plain["TMG_QUANT_M_MASK"] == (1 << width) - 1
+    assert defs["QUANT_M_RESET"] == int(reset, 0) == parse_register_table(spec)["QUANT_M"][2]
+    assert plain["TMG_QUANT_M_RESET"] == defs["QUANT_M_RESET"]
+
+    # Descriptor bit
+    descriptor = spec.split("\n4.1 ", 1)[1].split("\n4.2 ", 1)[0]
+    bits = re.findall(r"^(\d+)\s+(\d+)\s+``QUANT``\s", descriptor, re.M)
+    assert bits == [("0", str(defs["D_QUANT_BIT"]))], f"QUANT rows {bits}"
+    assert plain["TMG_D_QUANT"] == 1 << defs["D_QUANT_BIT"]
+
+    # Range of the shift, and the firmware's signed reading of the field
+    low_shift, high_shift = re.search(r"two's complement (-\d+) to \+(\d+)",
+                                      spec.split("6.1 Layout", 1)[1]).groups()
+    assert (defs["Q_SHIFT_MIN"], defs["Q_SHIFT_MAX"]) == (int(low_shift), int(high_shift))
+    assert defs["Q_SHIFT_MIN"] >= -(1 << (defs["Q_SHIFT_W"] - 1))
+    assert defs["Q_SHIFT_MAX"] < 1 << (defs["Q_SHIFT_W"] - 1)
+    body = re.search(r"#define TMG_R_Q_SHIFT_VALUE\(f\)\s+(.*?)\s*/\*", HEADER.read_text()).group(1)
+    python = body.replace("(int)", "").replace("u", "")
+    for field_value in range(1 << defs["Q_SHIFT_W"]):
+        sign = 1 << (defs["Q_SHIFT_W"] - 1)
+        signed = field_value - 2 * sign if field_value & sign else field_value
+        assert eval(python, {"__builtins__": {}}, {"f": field_value}) == signed  # noqa: S307
 
 
 def test_descriptor_fields(defs, header):
@@ -434,7 +468,7 @@ def test_every_header_macro_checked(header, defs):
     known_prefixes = ("TMG_REG_", "TMG_CTRL_", "TMG_STATUS_", "TMG_IRQ_", "TMG_SCL_EN_",
                       "TMG_ECC_", "TMG_D_", "TMG_R_", "TMG_JOB_", "TMG_TERM_",
                       "TMG_ENGINE_", "TMG_BPC_", "TMG_ST_", "TMG_BP_AMP_", "TMG_BP_SEED_",
-                      "TMG_BP_GATE_")
+                      "TMG_BP_GATE_", "TMG_QUANT_M_")
     limits = {RENAMED.get(n, f"TMG_{n}") for n in LIMITS}
     resets = {n for n in plain if n.endswith("_RESET")}
     loose = [n for n in list(plain) + list(fields)

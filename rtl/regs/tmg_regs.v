@@ -41,6 +41,7 @@ module tmg_regs (
     bp_gate_flips,
     bp_gate_conv,
     bp_gate_osc,
+    quant_m,
     wdog_bp,
     wdog_scl,
     wdog_uci,
@@ -118,6 +119,7 @@ module tmg_regs (
   output wire [BP_FLIPS_W-1:0] bp_gate_flips;
   output wire bp_gate_conv;
   output wire bp_gate_osc;
+  output wire [QUANT_M_W-1:0] quant_m;
   output wire [19:0] wdog_bp;
   output wire [19:0] wdog_scl;
   output wire [19:0] wdog_uci;
@@ -229,6 +231,7 @@ module tmg_regs (
   wire hit_bp_amp;
   wire hit_bp_seed;
   wire hit_bp_gate;
+  wire hit_quant_m;
   wire mapped;
 
   assign hit_id = aligned && (s_apb_paddr == REG_ID);
@@ -268,6 +271,7 @@ module tmg_regs (
   assign hit_bp_amp = aligned && (s_apb_paddr == REG_BP_AMP);
   assign hit_bp_seed = aligned && (s_apb_paddr == REG_BP_SEED);
   assign hit_bp_gate = aligned && (s_apb_paddr == REG_BP_GATE);
+  assign hit_quant_m = aligned && (s_apb_paddr == REG_QUANT_M);
 
   assign mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
       hit_scl_en || hit_hp_base_lo || hit_hp_base_hi || hit_hp_size || hit_hp_pi || hit_hp_ci ||
@@ -276,7 +280,7 @@ module tmg_regs (
       hit_bp_shift || hit_bp_stable || hit_bp_osc || hit_bp_noprog || hit_wdog_bp ||
       hit_wdog_scl || hit_wdog_uci || hit_ecc_corr || hit_ecc_uncorr || hit_ecc_first ||
       hit_ecc_inject || hit_internal_err || hit_wdog_exp || hit_bp_amp || hit_bp_seed ||
-      hit_bp_gate;
+      hit_bp_gate || hit_quant_m;
 
   // ===========================================================================
   // Registers
@@ -310,6 +314,7 @@ module tmg_regs (
   reg  [ BP_FLIPS_W-1:0] bp_gate_flips_reg;
   reg                    bp_gate_conv_reg;
   reg                    bp_gate_osc_reg;
+  reg  [  QUANT_M_W-1:0] quant_m_reg;
 
   // ===========================================================================
   // Write values after the byte strobes
@@ -540,6 +545,7 @@ module tmg_regs (
       bp_gate_flips_reg <= BP_GATE_FLIPS_RESET;
       bp_gate_conv_reg  <= BP_GATE_CONV_RESET;
       bp_gate_osc_reg   <= BP_GATE_OSC_RESET;
+      quant_m_reg       <= QUANT_M_RESET;
     end else if (write_change) begin
       if (hit_irq_enable) begin
         irq_enable_reg <= (irq_enable_reg & ~byte_mask[IRQ_W-1:0]) | (s_apb_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
@@ -633,6 +639,12 @@ module tmg_regs (
           bp_gate_osc_reg <= s_apb_pwdata[BP_GATE_OSC_BIT];
         end
       end
+
+      // Target magnitude of the adaptive mode
+      if (hit_quant_m) begin
+        quant_m_reg <= (quant_m_reg & ~byte_mask[QUANT_M_W-1:0]) |
+            (s_apb_pwdata[QUANT_M_W-1:0] & byte_mask[QUANT_M_W-1:0]);
+      end
     end
   end
 
@@ -720,6 +732,7 @@ module tmg_regs (
         read_data[BP_GATE_CONV_BIT]              = bp_gate_conv_reg;
         read_data[BP_GATE_OSC_BIT]               = bp_gate_osc_reg;
       end
+      hit_quant_m:      read_data = {{(32 - QUANT_M_W) {1'b0}}, quant_m_reg};
       default:          read_data = 32'd0;
     endcase
 
@@ -792,6 +805,7 @@ module tmg_regs (
   assign bp_gate_flips = bp_gate_flips_reg;
   assign bp_gate_conv  = bp_gate_conv_reg;
   assign bp_gate_osc   = bp_gate_osc_reg;
+  assign quant_m       = quant_m_reg;
   assign ecc_inject    = ecc_inject_reg;
   assign irq           = irq_reg && rst_n;
 

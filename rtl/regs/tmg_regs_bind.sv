@@ -34,5 +34,6 @@ bind tmg_regs tmg_regs_chk u_chk (
     .clear_wdog_pulse    (clear_wdog_pulse),
     .inject_clear_pulse  (inject_clear_pulse),
     .ecc_inject          (ecc_inject),
-    .scl_enable          (scl_enable)
+    .scl_enable          (scl_enable),
+    .quant_m             (quant_m)
 );

@@ -36,8 +36,11 @@ module tmg_regs_chk (
     input logic        clear_wdog_pulse,
     input logic        inject_clear_pulse,
     input logic [31:0] ecc_inject,
-    input logic [ 1:0] scl_enable
+    input logic [ 1:0] scl_enable,
+    input logic [ 4:0] quant_m
 );
+
+  `include "tmg_defs.vh"
 
   `TMG_CHK_ARMED(clk, rst_n)
   default disable iff (!chk_armed);
@@ -219,5 +222,23 @@ module tmg_regs_chk (
 
   a_scl_enable_held :
   assert property (@(posedge clk) rst_n && !scl_enable_write |=> $stable(scl_enable));
+
+  // ===========================================================================
+  // Adaptive quantization target
+  // ===========================================================================
+  logic quant_m_write;
+
+  assign quant_m_write = psel && penable && pwrite && paddr == REG_QUANT_M && pstrb[0];
+
+  a_quant_m_reset :
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) $past(
+      !rst_n
+  ) |-> quant_m == QUANT_M_RESET);
+
+  a_quant_m_write :
+  assert property (@(posedge clk) rst_n && quant_m_write |=> quant_m == $past(pwdata[4:0]));
+
+  a_quant_m_held :
+  assert property (@(posedge clk) rst_n && !quant_m_write |=> $stable(quant_m));
 
 endmodule

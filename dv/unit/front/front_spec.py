@@ -53,6 +53,20 @@ REGISTERS = {
     "BP_GATE": (0x0C8, "RW", 0x30004, 0x000303FF),
 }
 
+
+def register_map_reset(name):
+    """Reset value of a register as the register map of the specification
+    gives it, for a reset that the model study may still move."""
+    spec = Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
+    for line in spec.read_text().splitlines():
+        match = re.match(r"0x[0-9A-F]{3}\s+``(\w+)``\s+\w+\s+(0x[0-9A-F]+|\d+)\s", line)
+        if match and match.group(1) == name:
+            return int(match.group(2), 0)
+    raise ValueError(f"{name} is not in the register map")
+
+
+REGISTERS["QUANT_M"] = (0x0D0, "RW", register_map_reset("QUANT_M"), 0x0000001F)
+
 # BP_GATE fields (section 3.9)
 BP_GATE_FLIPS = 0x3FF
 BP_GATE_CONV = 1 << 16

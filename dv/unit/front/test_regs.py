@@ -204,7 +204,7 @@ async def test_byte_strobes(dut):
     model = RegisterModel()
     names = ["IRQ_ENABLE", "SCL_EN", "HP_BASE_LO", "HP_BASE_HI", "NP_BASE_LO", "CQ_BASE_LO", "BP_SHIFT",
              "BP_STABLE", "BP_OSC", "BP_NOPROG", "WDOG_BP", "WDOG_SCL", "WDOG_UCI", "ECC_INJECT",
-             "BP_AMP", "BP_SEED", "BP_GATE"]
+             "BP_AMP", "BP_SEED", "BP_GATE", "QUANT_M"]
     for _ in range(60):
         name = rng.choice(names)
         data = rng.getrandbits(32)
@@ -354,6 +354,58 @@ async def test_list_mode_registers(dut):
     assert list_mode_ports(dut) == expected, f"ports after the second reset {list_mode_ports(dut)}"
     for name in names:
         assert await apb.read(addr(name)) == expected[name]
+    watchdog.check()
+
+
+# ---------------------------------------------------------------------------
+# Adaptive quantization target
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def test_quant_m(dut):
+    """QUANT_M resets to the register map's value, takes M under PSTRB[0]
+    only, reads 0 above bit 4, drives quant_m from the end of the write's
+    access phase, and holds through writes to other registers."""
+    apb, watchdog = await start(dut, 20000)
+    rng = random.Random(SEED + 10)
+    model = RegisterModel()
+    address = addr("QUANT_M")
+
+    async def check(what):
+        expected = model.values["QUANT_M"]
+        assert read(dut.quant_m) == expected, (
+            f"{what}: quant_m port {read(dut.quant_m):#x}, expected {expected:#x}")
+        got = await apb.read(address)
+        assert got == expected, f"{what}: QUANT_M reads {got:#x}, expected {expected:#x}"
+
+    await check("reset")
+    directed = ((0xFFFF_FFFF, 0xF), (0x0, 0x1), (0x1F, 0xE), (0x0000_0117, 0x1),
+                (0xFFFF_FFE0, 0x1), (0x1F, 0x0), (0x1F, 0x1), (0x0, 0xE))
+    writes = list(directed) + [(rng.getrandbits(32), rng.getrandbits(4)) for _ in range(40)]
+    for data, strb in writes:
+        await write_with_pulse(dut, address, data, strb)
+        model.write("QUANT_M", data, strb)
+        assert read(dut.quant_m) == model.values["QUANT_M"], (
+            f"quant_m did not follow the write of {data:#x} with strobes {strb:04b} at once")
+        await check(f"write {data:#x} with strobes {strb:04b}")
+    await apb.write(address, 0x0C)
+    model.write("QUANT_M", 0x0C)
+    for name in ("BP_AMP", "BP_GATE", "WDOG_SCL"):
+        await apb.write(addr(name), 0xFFFF_FFFF)
+        await apb.write(address + 4, 0xFFFF_FFFF, error=True)
+        await check(f"write to {name}")
+
+    # Reset restores M, and a write in the first cycle after it is taken
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await cycles(dut, 3)
+    model = RegisterModel()
+    assert read(dut.quant_m) == model.values["QUANT_M"], "quant_m not at its reset value in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    _, error, waits = await apb.transfer(address, True, 0x3, setup_now=True)
+    assert (error, waits) == (0, 0), f"write after reset: error {error}, waits {waits}"
+    model.write("QUANT_M", 0x3)
+    await check("written in the first cycle after reset")
     watchdog.check()
 
 

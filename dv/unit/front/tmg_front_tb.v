@@ -183,6 +183,7 @@ module tmg_front_tb (
       .bp_gate_flips     (),
       .bp_gate_conv      (),
       .bp_gate_osc       (),
+      .quant_m           (),
       .wdog_bp           (),
       .wdog_scl          (),
       .wdog_uci          (),
