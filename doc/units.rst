@@ -295,6 +295,20 @@ all-zero slot is included. ``rr_done_q_shift`` is the shift s of a job started w
 0 for a job started with ``rr_start_quant`` 0. The scheduler carries it into the result bus
 (``Q_Q_SHIFT_LSB``) of a job whose status is ``OK`` or ``NOT_FOUND``, and 0 otherwise.
 
+The unit takes one beat a cycle through three stages: byte saturation, rotation onto the 16
+banks, and the saturating add into a 10-bit accumulator register per position. Beside the
+rotation, the magnitudes of the enabled lanes are summed in groups of four, then per beat,
+and added into S, which settles one cycle after the accumulator. The product P M is
+registered a cycle after the job's set-up. The six comparisons of 4S with P M 2^1 to P M 2^6
+are registered in the cycle after S settles, and the shift, the count of those that hold
+less two, in the cycle after that. The drain reads its first accumulator row five cycles
+after its start, so the shift is settled before it is needed and its choice costs no cycle.
+The drain applies the gain and the fill in a stage of its own, between the accumulator read
+and the lane crossbar. That stage adds one cycle to every job in both modes, and the drain
+still writes one row a cycle (two for some rows of N up to 256). The unit test
+``test_quant_latency`` of the ``ratercv`` run measures 11 cycles from the last beat to the
+first store row for N = 256 and 512, and 12 for N = 32 and 128, the same in both modes.
+
 7. tmg_llr_store
 ================
 
