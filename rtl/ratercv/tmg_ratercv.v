@@ -111,18 +111,18 @@ module tmg_ratercv (
   // ===========================================================================
   // Job registers
   // ===========================================================================
-  reg  [        2:0] state_reg;
-  reg  [        2:0] state_next;
-  reg  [ SLOT_W-1:0] slot_reg;
-  reg  [ ADDR_W-1:0] in_addr_reg;
-  reg                link_reg;
-  reg  [ ADDR_W-1:0] link_addr_reg;
-  reg  [    E_W-1:0] e_reg;
-  reg  [LOG2N_W-1:0] log2n_reg;
-  reg  [    K_W-1:0] k_reg;
-  reg                quant_reg;
+  reg  [          2:0] state_reg;
+  reg  [          2:0] state_next;
+  reg  [   SLOT_W-1:0] slot_reg;
+  reg  [   ADDR_W-1:0] in_addr_reg;
+  reg                  link_reg;
+  reg  [   ADDR_W-1:0] link_addr_reg;
+  reg  [      E_W-1:0] e_reg;
+  reg  [  LOG2N_W-1:0] log2n_reg;
+  reg  [      K_W-1:0] k_reg;
+  reg                  quant_reg;
   reg  [QUANT_M_W-1:0] target_reg;
-  wire               start;
+  wire                 start;
 
   assign start = rr_start_valid && rr_start_ready;
 
@@ -384,15 +384,15 @@ module tmg_ratercv (
   // S settles one cycle after the accumulator and the shift two cycles later.
   // The drain reads its first accumulator row five cycles after its start at
   // the earliest, so the drain never waits for the shift.
-  reg                             quad_valid_reg;
+  reg                            quad_valid_reg;
   reg     [QUADS*QUAD_SUM_W-1:0] quad_sum_reg;
   reg     [QUADS*QUAD_SUM_W-1:0] quad_sum_next;
-  reg                             beat_sum_valid_reg;
+  reg                            beat_sum_valid_reg;
   reg     [      BEAT_SUM_W-1:0] beat_sum_reg;
   reg     [      BEAT_SUM_W-1:0] beat_sum_next;
   reg     [       MAG_SUM_W-1:0] magnitude_sum_reg;
-  integer                         quad;
-  integer                         member;
+  integer                        quad;
+  integer                        member;
 
   always @* begin
     for (quad = 0; quad < QUADS; quad = quad + 1) begin
@@ -444,14 +444,14 @@ module tmg_ratercv (
   // long before the last beat. Bit i of above_reg is set when 4S >= P M
   // 2^(i + 1). A set bit implies every lower one, so the shift is the count
   // of set bits less two.
-  reg  [  PRODUCT_W-1:0] product_reg;
-  reg  [        N_W-1:0] positions_reg;
-  reg  [ THRESHOLDS-1:0] above_reg;
-  reg  [ THRESHOLDS-1:0] above_next;
-  reg  [  Q_SHIFT_W-1:0] shift_reg;
-  reg  [  Q_SHIFT_W-1:0] shift_next;
-  wire [COMPARE_W-1:0] scaled_sum;
-  integer                threshold;
+  reg     [ PRODUCT_W-1:0] product_reg;
+  reg     [       N_W-1:0] positions_reg;
+  reg     [THRESHOLDS-1:0] above_reg;
+  reg     [THRESHOLDS-1:0] above_next;
+  reg     [ Q_SHIFT_W-1:0] shift_reg;
+  reg     [ Q_SHIFT_W-1:0] shift_next;
+  wire    [ COMPARE_W-1:0] scaled_sum;
+  integer                  threshold;
 
   always @(posedge clk) begin
     if (state_reg == STATE_SETUP) begin

@@ -69,8 +69,11 @@ module tmg_ratercv_acc (
       // Saturating add, an unwritten position counts as 0
       assign old_llr = written ? stored : {ACC_W{1'b0}};
       assign new_llr = add_llr[IN_LLR_W*bank+:IN_LLR_W];
-      assign sum = $signed({old_llr[ACC_W-1], old_llr}) +
-          $signed({{(SUM_W - IN_LLR_W) {new_llr[IN_LLR_W-1]}}, new_llr});
+      assign sum = $signed(
+          {old_llr[ACC_W-1], old_llr}
+      ) + $signed(
+          {{(SUM_W - IN_LLR_W) {new_llr[IN_LLR_W-1]}}, new_llr}
+      );
 
       always @* begin
         if (sum > upper) begin

@@ -424,14 +424,14 @@ module tmg_ratercv_drain (
   // ===========================================================================
   // Stage 5: bank data
   // ===========================================================================
-  reg                      data_valid_reg;
-  reg [         ROW_W-1:0] data_row_reg;
-  reg                      data_last_reg;
-  reg [         BANKS-1:0] data_active_reg;
-  reg [  BANKS*BANK_W-1:0] data_bank_reg;
-  reg [   BANKS*ACC_W-1:0] data_acc_reg;
-  reg [         BANKS-1:0] data_written_reg;
-  reg [         BANKS-1:0] data_used_reg;
+  reg                    data_valid_reg;
+  reg [       ROW_W-1:0] data_row_reg;
+  reg                    data_last_reg;
+  reg [       BANKS-1:0] data_active_reg;
+  reg [BANKS*BANK_W-1:0] data_bank_reg;
+  reg [ BANKS*ACC_W-1:0] data_acc_reg;
+  reg [       BANKS-1:0] data_written_reg;
+  reg [       BANKS-1:0] data_used_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -513,21 +513,21 @@ module tmg_ratercv_drain (
   // ===========================================================================
   // Stage 6: channel LLRs, unwritten positions filled
   // ===========================================================================
-  reg                          gain_valid_reg;
-  reg     [         ROW_W-1:0] gain_row_reg;
-  reg                          gain_last_reg;
-  reg     [         BANKS-1:0] gain_active_reg;
-  reg     [  BANKS*BANK_W-1:0] gain_bank_reg;
-  reg     [BANKS*CH_LLR_W-1:0] gain_llr_reg;
-  reg     [         BANKS-1:0] gain_nonzero_reg;
-  reg     [BANKS*CH_LLR_W-1:0] gain_llr_next;
-  reg     [         BANKS-1:0] gain_nonzero_next;
-  reg     [         ACC_W-1:0] acc_value;
-  reg     [  GAIN_ROUND_W-1:0] round_offset;
-  reg     [    ROUNDED_W-1:0] rounded;
-  reg     [    ROUNDED_W-1:0] shifted;
-  reg     [     SCALED_W-1:0] scaled;
-  reg     [      CH_LLR_W-1:0] channel_llr;
+  reg                      gain_valid_reg;
+  reg [         ROW_W-1:0] gain_row_reg;
+  reg                      gain_last_reg;
+  reg [         BANKS-1:0] gain_active_reg;
+  reg [  BANKS*BANK_W-1:0] gain_bank_reg;
+  reg [BANKS*CH_LLR_W-1:0] gain_llr_reg;
+  reg [         BANKS-1:0] gain_nonzero_reg;
+  reg [BANKS*CH_LLR_W-1:0] gain_llr_next;
+  reg [         BANKS-1:0] gain_nonzero_next;
+  reg [         ACC_W-1:0] acc_value;
+  reg [  GAIN_ROUND_W-1:0] round_offset;
+  reg [     ROUNDED_W-1:0] rounded;
+  reg [     ROUNDED_W-1:0] shifted;
+  reg [      SCALED_W-1:0] scaled;
+  reg [      CH_LLR_W-1:0] channel_llr;
 
   // Fill values are never counted, so punctured and shortened positions
   // stay out of the nonzero count.
