@@ -23,11 +23,13 @@ module tmg_bsched (
     rr_start_e,
     rr_start_log2n,
     rr_start_k,
+    rr_start_quant,
     rr_done_valid,
     rr_done_ready,
     rr_done_slot,
     rr_done_err,
     rr_done_all_zero,
+    rr_done_q_shift,
     cc_req_valid,
     cc_req_ready,
     cc_req_target,
@@ -127,11 +129,13 @@ module tmg_bsched (
   output wire [E_W-1:0] rr_start_e;
   output wire [LOG2N_W-1:0] rr_start_log2n;
   output wire [K_W-1:0] rr_start_k;
+  output wire rr_start_quant;
   input wire rr_done_valid;
   output wire rr_done_ready;
   input wire [SLOT_W-1:0] rr_done_slot;
   input wire [1:0] rr_done_err;
   input wire rr_done_all_zero;
+  input wire [Q_SHIFT_W-1:0] rr_done_q_shift;
 
   // Code construction
   output wire cc_req_valid;
@@ -219,6 +223,8 @@ module tmg_bsched (
   reg     [      BP_ITER_W-1:0] iter_cap_reg        [0:SLOTS-1];
   reg     [     BP_SCALE_W-1:0] scale_reg           [0:SLOTS-1];
   reg     [      BP_LIST_W-1:0] bp_list_reg         [0:SLOTS-1];
+  reg                           quant_reg           [0:SLOTS-1];
+  reg     [      Q_SHIFT_W-1:0] q_shift_reg         [0:SLOTS-1];
   reg     [      BP_LIST_W-1:0] attempt_reg         [0:SLOTS-1];
   reg     [      BP_LIST_W-1:0] bp_extra_reg        [0:SLOTS-1];
   reg     [       STATUS_W-1:0] status_reg          [0:SLOTS-1];
@@ -380,6 +386,7 @@ module tmg_bsched (
       iter_cap_reg[alloc_slot]  <= job_data[J_BP_ITER_LSB+:BP_ITER_W];
       scale_reg[alloc_slot]     <= job_data[J_BP_SCALE_LSB+:BP_SCALE_W];
       bp_list_reg[alloc_slot]   <= job_data[J_BP_LIST_LSB+:BP_LIST_W];
+      quant_reg[alloc_slot]     <= job_data[J_QUANT_LSB];
     end
   end
 
@@ -418,6 +425,7 @@ module tmg_bsched (
   assign rr_start_e = e_reg[dispatch_slot_reg];
   assign rr_start_log2n = log2n_reg[dispatch_slot_reg];
   assign rr_start_k = k_reg[dispatch_slot_reg];
+  assign rr_start_quant = quant_reg[dispatch_slot_reg];
 
   assign rr_done_ready = rst_n;
 
@@ -634,6 +642,30 @@ module tmg_bsched (
   assign cc_req_e = e_reg[cc_slot];
 
   // ===========================================================================
+  // Shift of the adaptive mode
+  // ===========================================================================
+  // Every done of a slot writes the shift, the done of a retry included, and
+  // intake clears it. Only an OK or NOT_FOUND record reports it.
+  function automatic [Q_SHIFT_W-1:0] reported_shift;
+    input [STATUS_W-1:0] status;
+    input [Q_SHIFT_W-1:0] shift;
+    begin
+      reported_shift = ((status == ST_OK) || (status == ST_NOT_FOUND)) ? shift
+                                                                        : {Q_SHIFT_W{1'b0}};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (job_accept && free_first[slot]) begin
+        q_shift_reg[slot] <= {Q_SHIFT_W{1'b0}};
+      end else if (rr_done_valid && rr_done_hot[slot]) begin
+        q_shift_reg[slot] <= rr_done_q_shift;
+      end
+    end
+  end
+
+  // ===========================================================================
   // SCL engines
   // ===========================================================================
   // An SCL store error or expiry is retried once from memory and goes back to
@@ -754,6 +786,7 @@ module tmg_bsched (
         word[Q_BP_EXTRA_LSB+:BP_LIST_W] = (status == ST_ABORTED) ? {BP_LIST_W{1'b0}}
                                                                  : bp_extra_reg[run_slot];
         word[Q_RETRIED_LSB] = retried_reg[run_slot];
+        word[Q_Q_SHIFT_LSB+:Q_SHIFT_W] = reported_shift(status, q_shift_reg[run_slot]);
         word[Q_METRIC_LSB+:PM_W] = found ? scl_res_metric[engine*PM_W+:PM_W] : {PM_W{1'b0}};
         word[Q_PAYLOAD_LSB+:PAYLOAD_W] = found ? scl_res_payload[engine*PAYLOAD_W+:PAYLOAD_W]
                                                : {PAYLOAD_W{1'b0}};
@@ -943,6 +976,7 @@ module tmg_bsched (
     bp_word[Q_BP_CLASS_LSB+:BP_CLASS_W] = bp_found ? bp_res_class : bp_class_reg[bp_run_slot_reg];
     bp_word[Q_BP_EXTRA_LSB+:BP_LIST_W] = bp_found ? bp_res_extra : {BP_LIST_W{1'b0}};
     bp_word[Q_RETRIED_LSB] = retried_reg[bp_run_slot_reg];
+    bp_word[Q_Q_SHIFT_LSB+:Q_SHIFT_W] = reported_shift(bp_status, q_shift_reg[bp_run_slot_reg]);
     bp_word[Q_PAYLOAD_LSB+:PAYLOAD_W] = bp_found ? bp_res_payload : {PAYLOAD_W{1'b0}};
 
     ended_word = {RESULT_W{1'b0}};
@@ -955,6 +989,8 @@ module tmg_bsched (
     ended_word[Q_BP_EXTRA_LSB+:BP_LIST_W] = (status_reg[ended_slot] == ST_ABORTED)
         ? {BP_LIST_W{1'b0}} : bp_extra_reg[ended_slot];
     ended_word[Q_RETRIED_LSB] = retried_reg[ended_slot];
+    ended_word[Q_Q_SHIFT_LSB+:Q_SHIFT_W] = reported_shift(status_reg[ended_slot],
+                                                          q_shift_reg[ended_slot]);
   end
 
   always @(posedge clk) begin

@@ -8,10 +8,10 @@ module tmg_bsched_chk (
     input wire         rst_n,
     input wire         job_valid,
     input wire         job_ready,
-    input wire [273:0] job_data,
+    input wire [274:0] job_data,
     input wire         res_valid,
     input wire         res_ready,
-    input wire [210:0] res_data,
+    input wire [214:0] res_data,
     input wire         rr_start_valid,
     input wire         rr_start_ready,
     input wire [  2:0] rr_start_slot,
@@ -21,11 +21,13 @@ module tmg_bsched_chk (
     input wire [ 13:0] rr_start_e,
     input wire [  3:0] rr_start_log2n,
     input wire [ 10:0] rr_start_k,
+    input wire         rr_start_quant,
     input wire         rr_done_valid,
     input wire         rr_done_ready,
     input wire [  2:0] rr_done_slot,
     input wire [  1:0] rr_done_err,
     input wire         rr_done_all_zero,
+    input wire [  3:0] rr_done_q_shift,
     input wire         cc_req_valid,
     input wire         cc_req_ready,
     input wire [ 34:0] cc_req_payload,
@@ -175,6 +177,9 @@ module tmg_bsched_chk (
   logic [        1:0] bp_job_attempt;
   logic               bp_res_found;
   logic [        1:0] bp_res_extra;
+  logic               slot_quant       [       0:7];
+  logic [        3:0] shift_expected   [0:1][0:15];
+  logic [        3:0] res_shift;
 
   function automatic logic [2:0] index_of(input logic [7:0] one_hot);
     index_of = 3'd0;
@@ -208,6 +213,7 @@ module tmg_bsched_chk (
   assign res_class = res_data[Q_BP_CLASS_LSB+:3];
   assign res_status = res_data[Q_STATUS_LSB+:8];
   assign res_extra = res_data[Q_BP_EXTRA_LSB+:BP_LIST_W];
+  assign res_shift = res_data[Q_Q_SHIFT_LSB+:Q_SHIFT_W];
   assign job_list = job_data[J_BP_LIST_LSB+:BP_LIST_W];
   assign bp_job_attempt = bp_job_payload[0+:BP_LIST_W];
   assign bp_job_list = bp_job_payload[BP_LIST_W+:BP_LIST_W];
@@ -246,8 +252,17 @@ module tmg_bsched_chk (
         slot_rob[slot]   <= job_rob;
         slot_stamp[slot] <= stamp;
         slot_list[slot]  <= job_list;
+        slot_quant[slot] <= job_data[J_QUANT_LSB];
       end
     end
+  end
+
+  // Adaptive mode: a job's shift is the one of its last done from rate
+  // recovery, and 0 until the first
+  always_ff @(posedge clk) begin
+    if (job_fire) shift_expected[job_ring][job_rob] <= '0;
+    if (rr_done_fire)
+      shift_expected[slot_ring[rr_done_slot]][slot_rob[rr_done_slot]] <= rr_done_q_shift;
   end
 
   // List mode: a job's BP_EXTRA is 0 until BP resolves the job or misses, and
@@ -498,12 +513,12 @@ module tmg_bsched_chk (
   a_rr_start_held :
   assert property (@(posedge clk) rr_start_valid && !rr_start_ready |=> rr_start_valid && $stable(
       {rr_start_slot, rr_start_in_addr, rr_start_link, rr_start_link_addr,
-                  rr_start_e, rr_start_log2n, rr_start_k}
+                  rr_start_e, rr_start_log2n, rr_start_k, rr_start_quant}
   ));
 
   a_rr_done_held :
   assert property (@(posedge clk) rr_done_valid && !rr_done_ready |=> rr_done_valid && $stable(
-      {rr_done_slot, rr_done_err, rr_done_all_zero}
+      {rr_done_slot, rr_done_err, rr_done_all_zero, rr_done_q_shift}
   ));
 
   // A waiting BP request can be replaced by an SCL request
@@ -601,6 +616,24 @@ module tmg_bsched_chk (
   assert property (@(posedge clk)
       res_valid |-> (res_extra == ((res_status == ST_ABORTED) ? 2'd0
                                                                : extra_expected[res_ring][res_rob])));
+
+  // QUANT goes to rate recovery with its job, and the shift that comes back is
+  // in range, 0 in mode 0 and after a read error
+  a_rr_start_quant :
+  assert property (@(posedge clk) rr_start_valid |-> rr_start_quant == slot_quant[rr_start_slot]);
+
+  a_rr_done_shift :
+  assert property (@(posedge clk)
+      rr_done_valid |-> ($signed(rr_done_q_shift) >= Q_SHIFT_MIN)
+      && ($signed(rr_done_q_shift) <= Q_SHIFT_MAX)
+      && ((slot_quant[rr_done_slot] && !rr_done_err[1]) || (rr_done_q_shift == '0)));
+
+  // Q_SHIFT is the shift of the job's last done in an OK or NOT_FOUND record,
+  // and 0 in every other
+  a_result_q_shift :
+  assert property (@(posedge clk)
+      res_valid |-> (res_shift == (((res_status == ST_OK) || (res_status == ST_NOT_FOUND))
+                                   ? shift_expected[res_ring][res_rob] : 4'd0)));
 
   a_result_watchdog_scl :
   assert property (@(posedge clk)

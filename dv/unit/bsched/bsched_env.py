@@ -59,6 +59,8 @@ RESP_DECERR = 3
 PASS_LIMIT = 8
 COMMIT_SLACK = 3
 NEVER = 1 << 40
+Q_SHIFT_MIN = -2
+Q_SHIFT_MAX = 4
 
 # Job bus fields (tmg_defs.vh J_*)
 J_FIELDS = {
@@ -67,7 +69,7 @@ J_FIELDS = {
     "term": (52, 2), "rnti_cnt": (54, 3), "rnti": (57, 64), "occ_start": (121, 1),
     "occ_cnt": (122, 6), "link": (128, 1), "cce": (129, 8), "agg": (137, 5),
     "in_addr": (142, 40), "link_addr": (182, 40), "out_addr": (222, 40), "index": (262, 10),
-    "bp_list": (272, 2),
+    "bp_list": (272, 2), "quant": (274, 1),
 }
 
 # Result bus fields (tmg_defs.vh Q_*)
@@ -75,7 +77,7 @@ Q_FIELDS = {
     "ring": (0, 1), "rob": (1, 4), "status": (5, 8), "found": (13, 1), "follower": (14, 1),
     "rnti_idx": (15, 2), "rnti": (17, 16), "engine": (33, 2), "bp_iters": (35, 6),
     "bp_class": (41, 3), "retried": (44, 1), "metric": (45, 10), "leader": (55, 10),
-    "payload": (65, 144), "bp_extra": (209, 2),
+    "payload": (65, 144), "bp_extra": (209, 2), "q_shift": (211, 4),
 }
 
 
@@ -112,6 +114,10 @@ class Pass:
     metric: int = 0
     payload: int = 0
 
+    def q_shift(self, shift):
+        """Shift that rate recovery reports with the done: 0 after a read error."""
+        return 0 if self.rr in ("slverr", "decerr") else shift
+
 
 @dataclass
 class Job:
@@ -130,6 +136,8 @@ class Job:
     term: int = 0
     iter_cap: int = 1
     scale: int = 1
+    quant: int = 0
+    shift: int = 0
     rob: int = -1
     accepted: int = -1
     slot: int = -1
@@ -158,6 +166,7 @@ class Job:
     commit_cycle: int = -1
     cc_cycle: int = -1
     scl_full_at_dispatch: bool = False
+    q_shift: int = 0
 
     def __post_init__(self):
         self.stage = "bp" if self.bp_en else "scl"
@@ -184,7 +193,7 @@ class Job:
             "bp_iter": self.iter_cap, "bp_scale": self.scale, "term": self.term,
             "rnti_cnt": len(self.rntis), "rnti": rnti, "link": self.link,
             "in_addr": self.in_addr, "link_addr": self.link_addr, "index": self.number % 1024,
-            "bp_list": self.bp_list,
+            "bp_list": self.bp_list, "quant": self.quant,
         }, J_FIELDS)
 
     def enter_queue(self, cycle):
@@ -210,6 +219,9 @@ class Job:
         aborted = self.abort_cycle >= 0 and (self.natural is None or self.natural_cycle > self.abort_cycle)
         outcome = dict(self.plain(ST_ABORTED, self.engine_final) if aborted else self.natural)
         outcome["retried"] = 1 if self.pass_index > 0 else 0
+        # The shift of the last done, in OK and NOT_FOUND records only
+        reported = outcome["status"] in (ST_OK, ST_NOT_FOUND)
+        outcome["q_shift"] = (self.q_shift & 0xF) if reported else 0
         return outcome
 
 
@@ -250,11 +262,16 @@ def make_job(rng, number, ring, weights=None, bp_share=0.0, bp_weights=None):
     bp_list = list_rng.randint(0, 3)
     for step in passes:
         step.bp_extra = 0 if step.bp_class == BPC_NOT_RUN else list_rng.randint(0, bp_list)
+    # QUANT and the shift likewise. A retry reads the same bytes with the same
+    # M, so both passes report the same shift.
+    quant_rng = random.Random(0x0A0A0000 + number)
+    quant = quant_rng.randint(0, 1)
+    shift = quant_rng.randint(Q_SHIFT_MIN, Q_SHIFT_MAX) if quant else 0
     return Job(number=number, ring=ring, job_type=job_type, log2n=log2n, k=k,
                e=1 + number % 8000, list_log2=rng.randint(0, 3), rntis=rntis,
                link=rng.randint(0, 1) if ring == RING_HP else 0, passes=passes,
                bp_en=int(rng.random() < bp_share), bp_list=bp_list, term=rng.randint(0, 2),
-               iter_cap=rng.randint(1, 63), scale=rng.randint(1, 16))
+               iter_cap=rng.randint(1, 63), scale=rng.randint(1, 16), quant=quant, shift=shift)
 
 
 # ---------------------------------------------------------------------------
@@ -306,6 +323,7 @@ class Bench:
                  job_ready_rate=0.5, start_together=False):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.shift_rng = random.Random(seed + 0x5A17)
         self.cycle = 0
         self.watchdog_cycles = watchdog_cycles
         self.res_ready_rate = res_ready_rate
@@ -385,6 +403,7 @@ class Bench:
         dut.rr_done_slot.value = 0
         dut.rr_done_err.value = 0
         dut.rr_done_all_zero.value = 0
+        dut.rr_done_q_shift.value = 0
         dut.cc_req_ready.value = 0
         dut.cc_done_pulse.value = 0
         dut.scl_enable.value = self.scl_enable
@@ -497,8 +516,11 @@ class Bench:
             dut.rr_done_slot.value = slot
             dut.rr_done_err.value = {"slverr": RESP_SLVERR, "decerr": RESP_DECERR}.get(kind, RESP_OKAY)
             dut.rr_done_all_zero.value = int(kind == "zero")
+            dut.rr_done_q_shift.value = job.current.q_shift(job.shift) & 0xF
         else:
             dut.rr_done_valid.value = 0
+            # Any value while no done is offered
+            dut.rr_done_q_shift.value = self.shift_rng.getrandbits(4)
 
         # Code construction
         # cc_hold_until stands for a UCI build that holds the unit
@@ -623,6 +645,8 @@ class Bench:
             assert value("rr_start_e") == job.e and value("rr_start_k") == job.k
             assert value("rr_start_log2n") == job.log2n
             assert value("rr_start_link") == job.link
+            assert value("rr_start_quant") == job.quant, (
+                f"job {job.number} started with QUANT {value('rr_start_quant')}, expected {job.quant}")
             if job.link:
                 assert value("rr_start_link_addr") == job.link_addr
             if job.dispatches:
@@ -644,6 +668,7 @@ class Bench:
             slot, job, _ = self.rr_done_offer
             kind = job.current.rr
             job.rr_done_cycle = cycle
+            job.q_shift = job.current.q_shift(job.shift)
             if kind in ("slverr", "decerr"):
                 status = ST_ERR_RD_SLVERR if kind == "slverr" else ST_ERR_RD_DECERR
                 job.ended_naturally(job.plain(status), cycle)

@@ -6,8 +6,9 @@ import random
 
 import cocotb
 
-from bsched_env import (RING_HP, RING_NP, SCL_CODES, ST_ABORTED, ST_ERR_ECC, ST_NOT_FOUND, ST_OK,
-                        Bench, add_jobs, make_job, statuses)
+from bsched_env import (ENG_BP, Q_SHIFT_MAX, Q_SHIFT_MIN, RING_HP, RING_NP, SCL_CODES, ST_ABORTED,
+                        ST_ERR_ECC, ST_ERR_WATCHDOG, ST_NOT_FOUND, ST_OK, Bench, add_jobs, make_job,
+                        statuses)
 
 
 @cocotb.test()
@@ -220,3 +221,86 @@ async def test_reset_under_traffic(dut):
     await bench.run()
     assert all(job.result is not None for job in second)
     assert all(job.result is not None for job in first if job.accepted > bench.reset_end)
+
+
+@cocotb.test()
+async def test_q_shift(dut):
+    """Every shift from -2 to +4 in each way a job can end: reported in OK and
+    NOT_FOUND records (an empty slot and a retried job included), 0 in error
+    and aborted records although rate recovery gave a shift."""
+    bench = Bench(dut, seed=12, watchdog_cycles=200000, wdog_scl=400)
+    await bench.start()
+    rng = random.Random(12)
+    kinds = ("ok", "notfound", "zero", "slverr", "retry_ok", "retry_ecc", "watchdog", "bp")
+    shifts = range(Q_SHIFT_MIN, Q_SHIFT_MAX + 1)
+    jobs = []
+    for number in range(2 * len(kinds) * len(shifts)):
+        ring = RING_HP if number % 3 else RING_NP
+        job = make_job(rng, number, ring, {"ok": 1})
+        job.quant = 1
+        job.shift = shifts[number % len(shifts)]
+        job.kind = kinds[(number // len(shifts)) % len(kinds)]
+        first, second = job.passes
+        if job.kind == "notfound":
+            first.scl = "notfound"
+        elif job.kind == "zero":
+            first.rr = "zero"
+        elif job.kind == "slverr":
+            first.rr = "slverr"
+        elif job.kind in ("retry_ok", "retry_ecc"):
+            first.scl = "ecc"
+            second.scl = "ok" if job.kind == "retry_ok" else "ecc"
+        elif job.kind == "watchdog":
+            first.scl = second.scl = "hang"
+        elif job.kind == "bp":
+            job.bp_en = 1
+            job.stage = "bp"
+            first.bp = "found"
+            first.bp_iters = rng.randint(1, 63)
+            first.bp_class = 1
+        bench.add(job)
+        jobs.append(job)
+    await bench.run()
+
+    expected_status = {"ok": ST_OK, "notfound": ST_NOT_FOUND, "zero": ST_NOT_FOUND,
+                       "slverr": 0x22, "retry_ok": ST_OK, "retry_ecc": ST_ERR_ECC,
+                       "watchdog": ST_ERR_WATCHDOG, "bp": ST_OK}
+    seen = set()
+    for job in jobs:
+        status = job.result["status"]
+        assert status == expected_status[job.kind], (
+            f"job {job.number} ({job.kind}) ended with status {status:#x}")
+        reported = job.shift & 0xF if status in (ST_OK, ST_NOT_FOUND) else 0
+        assert job.result["q_shift"] == reported, (
+            f"job {job.number} ({job.kind}, s = {job.shift}): Q_SHIFT {job.result['q_shift']:#x}, "
+            f"expected {reported:#x}")
+        assert (job.kind == "bp") == (job.result["engine"] == ENG_BP)
+        seen.add((job.kind, job.shift))
+    assert seen == {(kind, shift) for kind in kinds for shift in shifts}
+    dut._log.info("statuses %s", statuses(jobs))
+
+
+@cocotb.test()
+async def test_q_shift_abort(dut):
+    """Jobs of the adaptive mode aborted in every stage report Q_SHIFT 0, and
+    the other ring keeps its shifts."""
+    bench = Bench(dut, seed=13, watchdog_cycles=150000)
+    await bench.start()
+    rng = random.Random(13)
+    jobs = add_jobs(bench, rng, 160, bp_share=0.4)
+    for job in jobs:
+        job.quant = 1
+        job.shift = rng.choice([shift for shift in range(Q_SHIFT_MIN, Q_SHIFT_MAX + 1) if shift])
+
+    def abort_now_and_then(bench):
+        if bench.cycle % 1500 == 700:
+            bench.set_abort(RING_NP, True)
+        elif bench.cycle % 1500 == 760:
+            bench.set_abort(RING_NP, False)
+
+    await bench.run(abort_now_and_then)
+    aborted = [job for job in jobs if job.result["status"] == ST_ABORTED]
+    reported = [job for job in jobs if job.result["status"] in (ST_OK, ST_NOT_FOUND)]
+    assert len(aborted) >= 10 and all(job.result["q_shift"] == 0 for job in aborted)
+    assert len(reported) >= 50 and all(job.result["q_shift"] == job.shift & 0xF for job in reported)
+    dut._log.info("statuses %s", statuses(jobs))
