@@ -101,6 +101,7 @@ module tmg_top #(
   wire [   BP_FLIPS_W-1:0] bp_gate_flips;
   wire                     bp_gate_conv;
   wire                     bp_gate_osc;
+  wire [    QUANT_M_W-1:0] quant_m;
   wire [             19:0] wdog_bp;
   wire [             19:0] wdog_scl;
   wire [             19:0] wdog_uci;
@@ -226,11 +227,13 @@ module tmg_top #(
   wire [          E_W-1:0] rr_start_e;
   wire [      LOG2N_W-1:0] rr_start_log2n;
   wire [          K_W-1:0] rr_start_k;
+  wire                     rr_start_quant;
   wire                     rr_done_valid;
   wire                     rr_done_ready;
   wire [       SLOT_W-1:0] rr_done_slot;
   wire [              1:0] rr_done_err;
   wire                     rr_done_all_zero;
+  wire [    Q_SHIFT_W-1:0] rr_done_q_shift;
 
   wire                     cc_req_valid;
   wire                     cc_req_ready;
@@ -451,6 +454,7 @@ module tmg_top #(
       .bp_gate_flips     (bp_gate_flips),
       .bp_gate_conv      (bp_gate_conv),
       .bp_gate_osc       (bp_gate_osc),
+      .quant_m           (quant_m),
       .wdog_bp           (wdog_bp),
       .wdog_scl          (wdog_scl),
       .wdog_uci          (wdog_uci),
@@ -781,11 +785,13 @@ module tmg_top #(
       .rr_start_e        (rr_start_e),
       .rr_start_log2n    (rr_start_log2n),
       .rr_start_k        (rr_start_k),
+      .rr_start_quant    (rr_start_quant),
       .rr_done_valid     (rr_done_valid),
       .rr_done_ready     (rr_done_ready),
       .rr_done_slot      (rr_done_slot),
       .rr_done_err       (rr_done_err),
       .rr_done_all_zero  (rr_done_all_zero),
+      .rr_done_q_shift   (rr_done_q_shift),
       .cc_req_valid      (cc_req_valid),
       .cc_req_ready      (cc_req_ready),
       .cc_req_target     (cc_req_target),
@@ -850,6 +856,7 @@ module tmg_top #(
   tmg_ratercv u_ratercv (
       .clk               (clk),
       .rst_n             (rst_n),
+      .quant_m           (quant_m),
       .rr_start_valid    (rr_start_valid),
       .rr_start_ready    (rr_start_ready),
       .rr_start_slot     (rr_start_slot),
@@ -859,11 +866,13 @@ module tmg_top #(
       .rr_start_e        (rr_start_e),
       .rr_start_log2n    (rr_start_log2n),
       .rr_start_k        (rr_start_k),
+      .rr_start_quant    (rr_start_quant),
       .rr_done_valid     (rr_done_valid),
       .rr_done_ready     (rr_done_ready),
       .rr_done_slot      (rr_done_slot),
       .rr_done_err       (rr_done_err),
       .rr_done_all_zero  (rr_done_all_zero),
+      .rr_done_q_shift   (rr_done_q_shift),
       .llr_rd_req_valid  (llr_rd_req_valid),
       .llr_rd_req_ready  (llr_rd_req_ready),
       .llr_rd_req_addr   (llr_rd_req_addr),
