@@ -46,6 +46,13 @@ SHORT_GRIDS = {
     (216, False): (-1.75, -1.25, -0.75, -0.25, 0.25),
     (864, False): (-8.25, -7.75, -7.25, -6.75, -6.25),
 }
+STUDY_GRIDS = {
+    (216, False): (-1.5, -1.25, -1.0, -0.75, -0.5, -0.25),
+    (864, False): (-8.0, -7.75, -7.5, -7.25, -7.0, -6.75),
+}
+
+# The study takes BP at the release's SCL BLER 1e-3 points instead of a sweep
+STUDY_BP_POINTS = {216: -0.20, 864: -6.62}
 
 # The short run has a tenth of the codewords or fewer, so its limits carry slack
 RUNS = {
@@ -55,6 +62,8 @@ RUNS = {
     "short": {"codewords": 1000, "grids": SHORT_GRIDS, "scl": 8_000, "bp": 2_000,
               "sweeps": bp_target.SHORT_GRIDS, "gap_slack": 0.15, "share_slack": 0.05,
               "iters_slack": 0.5},
+    "study": {"codewords": 2000, "grids": STUDY_GRIDS, "scl": 0, "bp": 4_000,
+              "sweeps": None, "gap_slack": 0.0, "share_slack": 0.0, "iters_slack": 0.0},
 }
 
 GAP = 0
@@ -211,9 +220,15 @@ def measure(run, seed, pool, es_list, study, with_bp, linked_pairs):
             items += chunks(GAP, E, linked, key, snr, run["codewords"], seed, chosen)
     bp_es = [E for E in TARGET_ES if E in es_list] if with_bp else []
     targets = sorted({ratercv.TARGET_RESET, *study})
-    for E in bp_es:
-        for key, snr in enumerate(run["sweeps"][E]):
-            items += chunks(SWEEP, E, False, key, snr, run["scl"], seed, ratercv.TARGET_RESET)
+    if run["sweeps"] is None:
+        for E in bp_es:
+            items += chunks(BP_POINT, E, False, 0, STUDY_BP_POINTS[E], run["bp"], seed,
+                            tuple(targets))
+    else:
+        for E in bp_es:
+            for key, snr in enumerate(run["sweeps"][E]):
+                items += chunks(SWEEP, E, False, key, snr, run["scl"], seed,
+                                ratercv.TARGET_RESET)
     totals = accumulate(pool.imap_unordered(run_chunk, items))
 
     report = {"gaps": {}, "bp": {}}
@@ -224,6 +239,10 @@ def measure(run, seed, pool, es_list, study, with_bp, linked_pairs):
 
     items = []
     for E in bp_es:
+        if run["sweeps"] is None:
+            report["bp"][E] = {"snrs": [], "rates": [], "point": STUDY_BP_POINTS[E],
+                               "counts": totals[(BP_POINT, E, False, 0)]}
+            continue
         snrs = list(run["sweeps"][E])
         rates = [totals[(SWEEP, E, False, key)]["errors"] / run["scl"]
                  for key in range(len(snrs))]
@@ -233,7 +252,7 @@ def measure(run, seed, pool, es_list, study, with_bp, linked_pairs):
             items += chunks(BP_POINT, E, False, 0, point, run["bp"], seed, tuple(targets))
     measured = accumulate(pool.imap_unordered(run_chunk, items))
     for E in bp_es:
-        if report["bp"][E]["point"] is not None:
+        if report["bp"][E]["point"] is not None and "counts" not in report["bp"][E]:
             report["bp"][E]["counts"] = measured[(BP_POINT, E, False, 0)]
     return report
 
@@ -349,15 +368,21 @@ def bp_lines(report, run, study):
     share_limit = bp_target.TARGET_SHARE - run["share_slack"]
     iters_limit = bp_target.TARGET_ITERS + run["iters_slack"]
     targets = sorted({ratercv.TARGET_RESET, *study})
-    lines = [f"BP target at c = {BP_SCALE}, at the Es/N0 where the adaptive mode's list-8 SCL "
-             f"reaches BLER 1e-3 (SCL {run['scl']} codewords a point, BP {run['bp']} DCIs): "
-             f"resolved share (target >= {100 * share_limit:.0f} %), mean iterations of those "
-             f"resolved (target <= {iters_limit:g})"]
+    if run["sweeps"] is None:
+        head = (f"BP at c = {BP_SCALE} at the release's SCL BLER 1e-3 points, {run['bp']} DCIs, "
+                f"judged against the BP target's limits for comparison only")
+    else:
+        head = (f"BP target at c = {BP_SCALE}, at the Es/N0 where the adaptive mode's list-8 "
+                f"SCL reaches BLER 1e-3 (SCL {run['scl']} codewords a point, BP {run['bp']} "
+                f"DCIs)")
+    lines = [f"{head}: resolved share (target >= {100 * share_limit:.0f} %), mean iterations "
+             f"of those resolved (target <= {iters_limit:g})"]
     failures = []
     for E, entry in sorted(report["bp"].items()):
         sweep = ", ".join(f"{snr:+.2f} dB {rate:.2e}" for snr, rate in
                           zip(entry["snrs"], entry["rates"]))
-        lines.append(f"  E={E} SCL sweep, adaptive c={BP_SCALE}: {sweep}")
+        if sweep:
+            lines.append(f"  E={E} SCL sweep, adaptive c={BP_SCALE}: {sweep}")
         if entry["point"] is None:
             lines.append(f"  E={E}: SCL BLER does not cross 1e-3 in the sweep: FAIL")
             failures.append(f"E={E}: BP point not found")
@@ -389,8 +414,10 @@ def main(argv=None):
                         help="fewer codewords, E = 216 and 864 only, limits with slack")
     parser.add_argument("--e", type=int, nargs="+", default=None, choices=(108, 216, 864))
     parser.add_argument("--study", type=int, nargs="*", default=None,
-                        help="also evaluate these QUANT_M values on the same codewords "
-                             f"(default {' '.join(map(str, STUDY_TARGETS))})")
+                        help="evaluate these QUANT_M values on the same codewords "
+                             f"(default {' '.join(map(str, STUDY_TARGETS))}) near BLER 1e-2, "
+                             "2,000 codewords a point, BP at the release's SCL BLER 1e-3 "
+                             "points")
     parser.add_argument("--codewords", type=int, default=None,
                         help="codewords a point of the BLER grids")
     parser.add_argument("--no-bp", action="store_true", help="skip the BP target")
@@ -399,18 +426,19 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args(argv)
 
-    run = dict(RUNS["short" if args.short else "long"])
+    study = () if args.study is None else tuple(args.study or STUDY_TARGETS)
+    name = "study" if study else "short" if args.short else "long"
+    run = dict(RUNS[name])
     if args.codewords:
         run["codewords"] = args.codewords
-    es_list = args.e or ([216, 864] if args.short else [108, 216, 864])
-    study = () if args.study is None else tuple(args.study or STUDY_TARGETS)
+    es_list = args.e or ([108, 216, 864] if name == "long" else list(TARGET_ES))
     start = time.time()
-    print(f"Adaptive LLR quantization, {'short' if args.short else 'long'} run: DCI K=64 "
+    print(f"Adaptive LLR quantization, {name} run: DCI K=64 "
           f"L={LIST_SIZE}, {len(RNTIS)} RNTIs, QPSK over AWGN, demapper byte round(c L) "
           f"saturated to +-127, QUANT_M {ratercv.TARGET_RESET}, seed {args.seed}")
     with multiprocessing.Pool(args.jobs) as pool:
         report = measure(run, args.seed, pool, es_list, study, not args.no_bp,
-                         not args.no_linked and not args.short)
+                         not args.no_linked and name == "long")
 
     failures = []
     for line in curve_lines(report):
@@ -423,6 +451,10 @@ def main(argv=None):
     failures += missed
     for line in lines + bp_text:
         print(line)
+    if study:
+        print(f"Study run: {len(failures)} points outside the limits above, which only the "
+              f"long run judges")
+        failures = []
     for reason in failures:
         print(f"FAIL: {reason}")
     print(f"Quantization targets {'missed' if failures else 'met'} "
