@@ -261,6 +261,12 @@ Two internal wires of the scheduler serve the top-level cover points. ``scl_comm
 an idle engine was chosen over a busy one, 2 when the engine whose job started earlier was
 chosen and 3 when a tie went to SCL0.
 
+Every job keeps its ``QUANT`` (``J_QUANT_LSB``), which goes to rate recovery as
+``rr_start_quant`` with each start, and the shift of its last done. A retry from memory runs
+rate recovery again, and its done replaces the shift. A result with status ``OK`` or
+``NOT_FOUND``, an empty slot's included, carries the shift at ``Q_Q_SHIFT_LSB``, and every
+other result (``ABORTED`` and the errors) carries 0.
+
 6. tmg_ratercv
 ==============
 
