@@ -452,6 +452,7 @@ module tmg_scl (
   wire [    PATHS*FAST-1:0] fin_bits;
   wire [    PATHS*FAST-1:0] fin_info;
   genvar path;
+  genvar lane;
 
   tmg_scl_llr #(
       .PATHS  (PATHS),
@@ -576,6 +577,25 @@ module tmg_scl (
           {{(WINDOW_W - 32 * SCL_LLR_W) {1'b0}}, channel_head} :
           lane_result[path*WINDOW_W+:WINDOW_W];
 
+      // The hard decisions of the fast lanes are captured here as well as in
+      // the leaf, so the list reads them from a register of this module. A
+      // leaf output is timed at the port of a module built apart, which
+      // leaves it a tenth of the period.
+      reg  [FAST-1:0] hard_reg;
+      wire [FAST-1:0] captured_sign;
+
+      for (lane = 0; lane < FAST; lane = lane + 1) begin : g_sign
+        assign captured_sign[lane] = captured[lane*SCL_LLR_W+SCL_LLR_W-1];
+      end
+
+      always @(posedge clk) begin
+        if (capture) begin
+          hard_reg <= capture_mask[FAST-1:0] & captured_sign;
+        end
+      end
+
+      assign hard[path*FAST+:FAST] = hard_reg;
+
       tmg_scl_leaf #(
           .PES  (PES),
           .LLR_W(SCL_LLR_W),
@@ -595,7 +615,6 @@ module tmg_scl (
           .order_reduce      (order_reduce),
           .order_pick        (order_pick),
           .order_index       (order_index),
-          .hard              (hard[path*FAST+:FAST]),
           .parity            (parity[path]),
           .cost_zero         (cost_zero[path*PM_W+:PM_W]),
           .cost_one          (cost_one[path*PM_W+:PM_W]),

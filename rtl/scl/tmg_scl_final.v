@@ -201,10 +201,24 @@ module tmg_scl_final #(
 
   assign payload_length = k - 11'd24;
 
+  // The source positions are registered in the read cycle, while the bits
+  // are read. The table set select fans out to every position, and behind a
+  // register it no longer leads the 256-way choice of the permute cycle. The
+  // active set changes only at a job accept, so both cycles see the same set.
+  reg [A_MAX*8-1:0] payload_source_reg;
+  reg [   24*8-1:0] parity_source_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_READ) begin
+      payload_source_reg <= inverse_payload;
+      parity_source_reg  <= inverse_parity;
+    end
+  end
+
   generate
     for (position = 0; position < A_MAX; position = position + 1) begin : g_payload
       wire [7:0] source;
-      assign source = inverse_payload[position*8+:8];
+      assign source = payload_source_reg[position*8+:8];
       always @(posedge clk) begin
         if (state_reg == STATE_PERMUTE) begin
           payload_reg[position] <= (position < payload_length) && padded[source];
@@ -213,7 +227,7 @@ module tmg_scl_final #(
     end
     for (position = 0; position < 24; position = position + 1) begin : g_parity
       wire [7:0] source;
-      assign source = inverse_parity[position*8+:8];
+      assign source = parity_source_reg[position*8+:8];
       always @(posedge clk) begin
         if (state_reg == STATE_PERMUTE) begin
           parity_reg[position] <= padded[source];

@@ -26,7 +26,6 @@ module tmg_scl_leaf #(
     input  wire                 order_pick,
     input  wire [          2:0] order_index,
     // decisions and costs
-    output wire [     FAST-1:0] hard,
     output wire                 parity,
     output wire [     PM_W-1:0] cost_zero,
     output wire [     PM_W-1:0] cost_one,
@@ -77,7 +76,6 @@ module tmg_scl_leaf #(
     parity_reg <= ^negative_reg[FAST-1:0];
   end
 
-  assign hard   = negative_reg[FAST-1:0];
   assign parity = parity_reg;
 
   // ===========================================================================

@@ -245,9 +245,23 @@ module tmg_scl_tables (
     frozen_reg <= active_reg ? frozen_set[NMAX_DEC+:NMAX_DEC] : frozen_set[0+:NMAX_DEC];
   end
 
+  // The entry reads take the set from a copy of the select that follows it
+  // by one cycle, as the frozen set does. The copy drives the read lanes
+  // alone, which keeps the fan-out of the select off the read path. Entries
+  // are first read after the planner has started.
+  reg read_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_set_reg <= 1'b0;
+    end else begin
+      read_set_reg <= active_reg;
+    end
+  end
+
   assign frozen = frozen_reg;
   assign constant = active_reg ? constant_set[CRC24_W+:CRC24_W] : constant_set[0+:CRC24_W];
-  assign info_rd_data    = active_reg ? info_set[READS*TBL_ENTRY_W+:READS*TBL_ENTRY_W] :
+  assign info_rd_data    = read_set_reg ? info_set[READS*TBL_ENTRY_W+:READS*TBL_ENTRY_W] :
       info_set[0+:READS*TBL_ENTRY_W];
   assign inverse_payload = active_reg ? inverse_payload_set[A_MAX*8+:A_MAX*8] :
       inverse_payload_set[0+:A_MAX*8];
