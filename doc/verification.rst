@@ -192,6 +192,16 @@ T49   Top level: admission rate of each ring, with  ``top_ring_rate``     Record
       check on each ring alone and on both at                             record in steady state,
       once, and trains of valid UCI jobs on the                           figures reported without
       normal ring                                                         a target
+T50   SCL jobs that end with 2 to L alive paths at  ``scl_alive``,        List events and results
+      L = 2, 4 and 8, alive paths of equal metric,  ``top_scl_alive``     vs model, the alive path
+      and a dead path of smaller metric than every                        of smallest metric
+      alive path at the end                                               reported, dead paths at
+                                                                          the end per engine
+T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``     A UCI request aged by
+      BP-off DCI candidates (K = E = 36, N = 64,                          four SCL builds taken
+      L = 1) on both SCL engines                                          ahead of an SCL request,
+                                                                          waits within the bounds,
+                                                                          records vs model
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -415,8 +425,16 @@ code has at least six information bits up to its first parity bit in decoding or
 list is full at the first check for every list size, and a dead path keeps its slot, so the
 dead and alive paths at the end of a job add up to L. Fewer than L - 1 dead paths at the end
 leave two or more paths alive, which are that many CRC-valid words for the job's RNTIs. A
-frame sent for one RNTI gives them only at about the false-report rate, so those bins of C26
-are excluded with this reason.
+frame sent for one RNTI gives them only at about the false-report rate, so T50 builds such
+inputs and hits those bins in ``top_scl_alive``. Its words are (payload, RNTI) pairs of the
+code K = 36, E = N = 64: up to four RNTIs b, b ^ x, b ^ y and b ^ x ^ y, where x and y invert
+one scrambled parity bit each, and optionally a second payload that differs from the first
+by a word of the single-RNTI code. The parity bits and the payload step are chosen so that
+the codewords of all eight pairs differ in the fewest positions (26 or 27 of 64). Every position
+where the words agree gets a byte of +/-24 and every other position a value drawn from
+-w to w (w from 0 to 6), and the model picks, on fixed seeds, the inputs whose list ends with
+each wanted number of alive paths. At L of 2 or more the last leaf of every code ends with a
+sort, so the list at the end is in metric order and the rule's choice is the first alive slot.
 
 C43 to C45 are taken from the records of decoded jobs with BP on and ``BP_LIST`` above 0,
 followers left out. C43 and the class of the last attempt come from the record itself. The
