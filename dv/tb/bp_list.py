@@ -196,11 +196,7 @@ def list_decode(llr6, tables, rntis, settings, bp_list, mode=RESET, first=0):
 def job_inputs(job):
     """(llr6, tables, rntis) of a job as rate recovery leaves them."""
     desc = job.desc
-    llr = np.frombuffer(job.llr, dtype=np.int8).astype(np.int64)
-    linked = None
-    if desc.link and job.linked is not None:
-        linked = np.frombuffer(job.linked, dtype=np.int8).astype(np.int64)
-    llr6, _ = ratercv.recover(llr, desc.K, desc.N, linked)
+    llr6, _, _ = job.recovered()
     job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
     tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
     rntis = desc.job_rntis() if desc.type == TYPE_DCI else ()

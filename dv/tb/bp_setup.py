@@ -2,9 +2,7 @@
 # bp_setup.py : chosen BP settings and descriptor fields for tests
 # ---------------------------------------------------------------------------
 
-import numpy as np
-
-from tmg_model import bp, codecon, ratercv
+from tmg_model import bp, codecon
 from tmg_model.bp_target import SETTINGS as CHOSEN
 from tmg_model.layout import TYPE_DCI, Descriptor
 
@@ -33,11 +31,11 @@ async def chosen_registers(fw, **override):
     await fw.set_bp(**values)
 
 
-def bp_outcome(job, settings):
-    """The BP pass of a job as the model runs it, before its descriptor is published."""
+def bp_outcome(job, settings, target=None):
+    """The BP pass of a job as the model runs it, before its descriptor is published;
+    `target` is the QUANT_M value of a job in the adaptive mode."""
     desc = job.desc
-    llr = np.frombuffer(job.llr, dtype=np.int8).astype(np.int64)
-    llr6, _ = ratercv.recover(llr, desc.K, desc.N)
+    llr6, _, _ = job.recovered(target)
     job_type = codecon.JOB_DCI if desc.type == TYPE_DCI else codecon.JOB_PBCH
     tables = codecon.build_tables(job_type, desc.log2n, desc.K, desc.E)
     rntis = desc.job_rntis() if desc.type == TYPE_DCI else ()

@@ -3,6 +3,7 @@
 # ---------------------------------------------------------------------------
 
 import atexit
+import dataclasses
 import json
 import os
 from pathlib import Path
@@ -11,7 +12,7 @@ import numpy as np
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from pyuvm import uvm_subscriber
 
-from tmg_model import bp, codecon, ratercv, scl_fixed, uci
+from tmg_model import bp, codecon, scl_fixed, uci
 from tmg_model.block import group_key, unique
 from tmg_model.construct import PUNCTURING, REPETITION, SHORTENING, rate_matching_mode
 from tmg_model.layout import (BP_CONVERGED, BP_NOT_RUN, BP_OSCILLATION, BP_RESOLVED,
@@ -137,6 +138,14 @@ LATER_CLASS_NAMES = {BP_RESOLVED: "resolved", BP_CONVERGED: "converged",
                      BP_OSCILLATION: "oscillation", BP_UNCONVERGED: "unconverged",
                      BP_WATCHDOG: "watchdog"}
 LATER_CLASS_BINS = list(LATER_CLASS_NAMES.values())
+
+# Adaptive quantization
+MODE_SHIFT_BINS = [(mode, shift) for mode in MODES
+                   for shift in range(D.Q_SHIFT_MIN, D.Q_SHIFT_MAX + 1)]
+QUANT_MIXED = "QUANT 0 and 1 in one occasion"
+QUANT_ONLY_DIFFERENCE = "two candidates differing only in QUANT, both decoded"
+QUANT_OCCASION_BINS = [QUANT_MIXED, QUANT_ONLY_DIFFERENCE]
+FOLLOWER_SHIFT_BINS = ["negative", "positive"]
 
 
 # ===========================================================================
@@ -310,6 +319,21 @@ def c44_list_gate(item):
 
 @CoverPoint(f"{ROOT}.c45.bp_list_later_class", bins=LATER_CLASS_BINS)
 def c45_list_later(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c46.quant_shift_per_mode", bins=MODE_SHIFT_BINS)
+def c46_quant_shift(item):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c47.quant_in_occasion", bins=QUANT_OCCASION_BINS)
+def c47_quant_occasion(name):
+    pass
+
+
+@CoverPoint(f"{ROOT}.c48.follower_copies_q_shift", bins=FOLLOWER_SHIFT_BINS)
+def c48_follower_shift(sign):
     pass
 
 
@@ -529,6 +553,8 @@ class FunctionalCoverage(uvm_subscriber):
             self._sample_bp_list(record, job, notes, predicted)
         if entry.ring == RING_HP:
             self._sample_occasion(entry, record, job, desc, notes)
+        if record.status in DECIDED and (desc.quant or "quant_twin" in notes):
+            self._sample_quant(entry, record, desc, notes)
         retried = record.retried and not record.follower
         if retried and self._store_upset_armed() and "cycle" in notes:
             queued = self.env.scoreboard.expected[entry.ring]
@@ -588,6 +614,21 @@ class FunctionalCoverage(uvm_subscriber):
         for result in replay.attempts[1:-1]:
             c45_list_later(LATER_CLASS_NAMES[result.cls])
 
+    def _sample_quant(self, entry, record, desc, notes):
+        if record.follower:
+            if record.q_shift:
+                c48_follower_shift("negative" if record.q_shift < 0 else "positive")
+            return
+        if desc.quant:
+            c46_quant_shift((rate_matching_mode(desc.K, desc.E, desc.N), record.q_shift))
+        if notes.get("quant_mixed"):
+            c47_quant_occasion(QUANT_MIXED)
+        for twin in notes.get("quant_twin", ()):
+            _, twin_record = self.matched.get((entry.ring, twin), (None, None))
+            if twin_record is not None and not twin_record.follower and \
+                    twin_record.status in DECIDED:
+                c47_quant_occasion(QUANT_ONLY_DIFFERENCE)
+
     def note_store_upset(self):
         """An uncorrectable row placed in the store's array by a test."""
         self.injected.add((D.ECC_MEM_STORE, UNCORRECTABLE))
@@ -632,7 +673,7 @@ class FunctionalCoverage(uvm_subscriber):
     def _sample_corners(self, record, job, desc, notes, outcome):
         if job.llr is None:
             return
-        if desc.E >= desc.N:
+        if desc.E >= desc.N and not desc.quant:
             unsaturated = _repetition_sums(job, desc)
             if np.all(np.abs(unsaturated) > CHANNEL_MAX) and \
                     np.all(np.abs(_recovered(job, desc)) == CHANNEL_MAX):
@@ -748,6 +789,7 @@ class FunctionalCoverage(uvm_subscriber):
                 position += 1
                 continue
             span = range(position, min(position + start.occ_cnt, len(jobs)))
+            self._note_quant(jobs, records, span, eligible)
             for member in span:
                 if not eligible(member) or leaders[member] is not None:
                     continue
@@ -761,6 +803,23 @@ class FunctionalCoverage(uvm_subscriber):
                 elif earlier and _overflows(earlier[-1], member, leaders, descs):
                     notes["occasion"] = FIFTH_RNTI
             position = span.stop
+
+    @staticmethod
+    def _note_quant(jobs, records, span, eligible):
+        """Marks the QUANT 1 members of an occasion that also holds QUANT 0
+        members, and each pair of members whose keys differ only in QUANT."""
+        members = [q for q in span if eligible(q)]
+        if {jobs[q].desc.quant for q in members} == {0, 1}:
+            for q in members:
+                jobs[q].notes["cover"]["quant_mixed"] = bool(jobs[q].desc.quant)
+        for q in members:
+            if not jobs[q].desc.quant:
+                continue
+            key = group_key(dataclasses.replace(jobs[q].desc, quant=0))
+            for other in members:
+                if not jobs[other].desc.quant and group_key(jobs[other].desc) == key:
+                    jobs[q].notes["cover"].setdefault("quant_twin", []).append(records[other].seq)
+                    jobs[other].notes["cover"].setdefault("quant_twin", []).append(records[q].seq)
 
     # -------------------------------------------------------------------------
     # Register accesses
@@ -973,9 +1032,4 @@ def _repetition_sums(job, desc):
 
 
 def _recovered(job, desc):
-    primary = np.frombuffer(job.llr, dtype=np.int8).astype(np.int64)
-    linked = None
-    if desc.link and job.linked is not None:
-        linked = np.frombuffer(job.linked, dtype=np.int8).astype(np.int64)
-    llr6, _ = ratercv.recover(primary, desc.K, desc.N, linked)
-    return llr6
+    return job.recovered()[0]

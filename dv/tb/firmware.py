@@ -169,6 +169,19 @@ class Firmware(uvm_component):
                     raise AssertionError(f"register {address:#05x} reads {readback:#x} after "
                                          f"writing {value:#x}")
 
+    async def set_quant_m(self, value):
+        """Writes QUANT_M with no decode job in flight, then reads it back.
+
+        Which jobs a write in flight reaches is free, so the model could not
+        predict their records.
+        """
+        if self.scoreboard.pending() or any(state.staged for state in self.rings.values()):
+            raise AssertionError("QUANT_M written with jobs in flight")
+        await self.write_reg(D.REG_QUANT_M, value)
+        readback = await self.read_reg(D.REG_QUANT_M)
+        if readback != self.model.quant_target():
+            raise AssertionError(f"QUANT_M reads {readback:#x} after writing {value:#x}")
+
     async def set_bp_list(self, mode):
         """BP_AMP, BP_SEED and BP_GATE from a bp_list.ListSettings."""
         await self.set_bp(amp=mode.amp, seed=mode.seed, gate=mode.gate_word)
@@ -303,6 +316,8 @@ class Firmware(uvm_component):
         cycle = self.monitor.cycle
         await self.write_reg(RING_REG[ring] + OFF_PI, state.pi)
         state.published += len(jobs)
+        for job in jobs:
+            job.notes["quant_m"] = self.model.quant_target()
         result = self.model.run()
         for model_ring in (RING_HP, RING_NP):
             records = result.records[model_ring]

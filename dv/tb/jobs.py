@@ -9,7 +9,7 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrPolarEncode import nrPolarEncode
 from py3gpp.nrRateMatchPolar import nrRateMatchPolar
 
-from tmg_model import construct, crc, ratematch
+from tmg_model import construct, crc, ratematch, ratercv
 from tmg_model.layout import (TERM_CRC, TYPE_DCI, TYPE_PBCH, TYPE_UCI, Descriptor)
 
 from . import demapper
@@ -43,6 +43,23 @@ class Job:
         if self.desc.type == TYPE_PBCH:
             return True
         return self.rnti in self.desc.job_rntis()
+
+    def recovered(self, target=None):
+        """(slot, empty, shift) of rate recovery on this job's buffers.
+
+        The adaptive mode takes M from `target`, or else from the QUANT_M
+        value that the job was published with.
+        """
+        desc = self.desc
+        if target is None:
+            target = self.notes.get("quant_m", ratercv.TARGET_RESET)
+        primary = np.frombuffer(self.llr, dtype=np.int8).astype(np.int64)[:desc.E]
+        linked = None
+        if desc.link and self.linked is not None:
+            linked = np.frombuffer(self.linked, dtype=np.int8).astype(np.int64)[:desc.E]
+        slot, empty, shift = ratercv.recover(primary, desc.K, desc.N, linked, quant=desc.quant,
+                                             target=target, with_shift=True)
+        return slot, bool(empty), shift
 
 
 # ===========================================================================

@@ -8,7 +8,8 @@ from .defs import D
 
 DESCRIPTOR_FIELDS = [
     ("type", 0, D.D_TYPE_LSB), ("occ_start", 0, D.D_OCC_START_BIT),
-    ("link", 0, D.D_LINK_BIT), ("bp_en", 0, D.D_BP_EN_BIT), ("term", 0, D.D_TERM_LSB),
+    ("link", 0, D.D_LINK_BIT), ("bp_en", 0, D.D_BP_EN_BIT), ("quant", 0, D.D_QUANT_BIT),
+    ("term", 0, D.D_TERM_LSB),
     ("list_log2", 0, D.D_LIST_LSB), ("log2n", 0, D.D_LOG2N_LSB), ("tag", 0, D.D_TAG_LSB),
     ("K", D.D_WORD_K, D.D_K_LSB), ("E", D.D_WORD_K, D.D_E_LSB),
     ("bp_iter", D.D_WORD_BP, D.D_BP_ITER_LSB), ("bp_scale", D.D_WORD_BP, D.D_BP_SCALE_LSB),
@@ -25,7 +26,7 @@ RECORD_FIELDS = [
     ("engine", 64 + D.R_ENGINE_LSB), ("bp_iters", 64 + D.R_BP_ITERS_LSB),
     ("bp_class", 64 + D.R_BP_CLASS_LSB), ("retried", 64 + D.R_RETRIED_BIT),
     ("metric", 64 + D.R_METRIC_LSB), ("bp_extra", 64 + D.R_BP_EXTRA_LSB),
-    ("leader", D.R_LEADER_LSB),
+    ("q_shift", 64 + D.R_Q_SHIFT_LSB), ("leader", D.R_LEADER_LSB),
 ]
 
 
@@ -49,6 +50,10 @@ def check_layouts():
         if getattr(record, name) != 1:
             raise AssertionError(f"record field {name} of the model is not at bit {position} of "
                                  "tmg_defs.vh")
+    sign = 64 + D.R_Q_SHIFT_LSB + D.R_Q_SHIFT_W - 1
+    if Record.unpack((1 << sign).to_bytes(32, "little")).q_shift != -(1 << (D.R_Q_SHIFT_W - 1)):
+        raise AssertionError("record field q_shift of the model is not a two's complement field "
+                             f"of {D.R_Q_SHIFT_W} bits")
     record = Record.unpack((1 << D.R_PAYLOAD_LSB).to_bytes(32, "little"))
     if record.payload[0] != 1 or len(record.payload) != D.PAYLOAD_W:
         raise AssertionError("record payload of the model differs from tmg_defs.vh")

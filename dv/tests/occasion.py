@@ -10,6 +10,8 @@ from tb.jobs import Job
 TARGET_CYCLES = 61_440
 # extra BP attempts of every BP candidate in the target runs, from the run file
 BP_LIST_ENV = "TB_BP_LIST"
+# QUANT of every candidate in the target runs, from the run file
+QUANT_ENV = "TB_QUANT"
 TARGET_LIST_LOG2 = 3
 # candidates per aggregation level for each of the two DCI sizes
 AGGREGATION = {1: 6, 2: 6, 4: 6, 8: 4, 16: 2}
@@ -54,7 +56,7 @@ def es_n0_of(E):
     return THRESHOLD_DB[216] if E <= 432 else THRESHOLD_DB[864]
 
 
-def target_occasion(fw, jobs, rng, grouped, bp_on=True, bp_list=0):
+def target_occasion(fw, jobs, rng, grouped, bp_on=True, bp_list=0, quant=0):
     """The 48-candidate occasion of the target.
 
     Aggregation levels 1 to 16 (E = 108 per CCE) for DCI sizes K = 48 and
@@ -64,11 +66,14 @@ def target_occasion(fw, jobs, rng, grouped, bp_on=True, bp_list=0):
     Es/N0. Ungrouped, every candidate has a buffer of its own. Grouped, the
     UE-specific and common search spaces overlap: 16 candidates are checked
     again for the common RNTIs on the same CCEs, so 32 decode groups remain.
-    With BP on, every candidate carries `bp_list` extra attempts.
+    With BP on, every candidate carries `bp_list` extra attempts, and every
+    candidate has the given QUANT.
     """
     fields = {}
     if bp_on:
         fields = bp_fields(bp_list=bp_list) if bp_list else bp_fields()
+    if quant:
+        fields["quant"] = 1
     shapes = []
     for K in DCI_K:
         for level, count in AGGREGATION.items():
@@ -115,6 +120,14 @@ def target_occasion(fw, jobs, rng, grouped, bp_on=True, bp_list=0):
         for position, job in enumerate(extra):
             candidates.insert(2 * position + 1, job)
     return as_occasion(candidates)
+
+
+def target_quant():
+    """QUANT of the target runs: 0, or the run file's value."""
+    value = int(os.environ.get(QUANT_ENV, "0"))
+    if value not in (0, 1):
+        raise ValueError(f"{QUANT_ENV} {value} is neither 0 nor 1")
+    return value
 
 
 def target_bp_list():

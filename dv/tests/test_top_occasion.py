@@ -6,7 +6,7 @@ import os
 import cocotb
 
 from occasion import (TARGET_CYCLES, as_occasion, member, share_buffer, target_bp_list,
-                      target_occasion)
+                      target_occasion, target_quant)
 from tb.bp_setup import THRESHOLD_DB, bp_fields, chosen_registers
 from tb.defs import D
 from tb.env import TopTest, run
@@ -413,7 +413,8 @@ class OccasionTarget(TopTest):
         await fw.setup(hp_size=64, np_size=8, cq_size=64)
         await chosen_registers(fw)
         bp_list = target_bp_list()
-        occasion = target_occasion(fw, jobs, env.rng, self.grouped, bp_list=bp_list)
+        quant = target_quant()
+        occasion = target_occasion(fw, jobs, env.rng, self.grouped, bp_list=bp_list, quant=quant)
         if len(occasion) != 48:
             raise AssertionError(f"{len(occasion)} candidates in the occasion")
         await fw.publish(RING_HP)
@@ -434,6 +435,11 @@ class OccasionTarget(TopTest):
             kind += f", BP_LIST {bp_list}"
             self.logger.info(f"extra BP attempts {sum(extra)} in {len(extra)} decode groups, "
                              f"{sum(noise)} on {len(noise)} noise candidates")
+        if quant:
+            kind += ", QUANT 1"
+            shifts = [record.q_shift for _, record in env.scoreboard.matched[RING_HP]]
+            self.logger.info(f"Q_SHIFT of the records: "
+                             f"{ {s: shifts.count(s) for s in sorted(set(shifts))} }")
         seed = os.environ.get("COCOTB_RANDOM_SEED", "?")
         engines = [record.engine for _, record in env.scoreboard.matched[RING_HP]]
         self.logger.info(f"{groups} decode groups, {ue_found} records found, BP resolved "

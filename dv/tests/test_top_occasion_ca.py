@@ -6,7 +6,7 @@ import os
 import cocotb
 
 from engines import BOTH, ONLY, SCL0, engine_summary, set_scl_enable
-from occasion import TARGET_CYCLES, target_bp_list, target_occasion
+from occasion import TARGET_CYCLES, target_bp_list, target_occasion, target_quant
 from tb.bp_setup import chosen_registers
 from tb.engine_probes import EngineProbe
 from tb.env import TopTest, run
@@ -43,8 +43,9 @@ class CaOccasion(TopTest):
         probe = EngineProbe(env.dut, env.monitor)
         # the list mode, when the run asks for it, on the first cell only
         bp_list = target_bp_list() if self.target else 0
+        quant = target_quant() if self.target else 0
         cells = [target_occasion(fw, jobs, env.rng, False, bp_on=flag,
-                                 bp_list=bp_list if index == 0 else 0)
+                                 bp_list=bp_list if index == 0 else 0, quant=quant)
                  for index, flag in enumerate(self.bp_on)]
         if [len(cell) for cell in cells] != [CANDIDATES] * CELLS:
             raise AssertionError(f"occasions of {[len(cell) for cell in cells]} candidates")
@@ -69,6 +70,11 @@ class CaOccasion(TopTest):
         if bp_list:
             kind += f", BP_LIST {bp_list} on the first cell"
             self.logger.info(f"extra BP attempts {sum(record.bp_extra for record in records)}")
+        if quant:
+            kind += ", QUANT 1 on both cells"
+            shifts = [record.q_shift for record in records]
+            self.logger.info(f"Q_SHIFT of the records: "
+                             f"{ {s: shifts.count(s) for s in sorted(set(shifts))} }")
         self.logger.info(f"records found {found}, BP resolved "
                          f"{sum(r.engine == ENGINE_BP for r in records)}, SCL0 "
                          f"{sum(r.engine == ENGINE_SCL for r in records)}, SCL1 "

@@ -15,6 +15,9 @@ from tmg_model.layout import (RING_HP, RING_NP, ST_ABORTED, ST_NOT_FOUND, ST_OK,
 
 SLVERR = 2
 DECERR = 3
+QUANT_M_VALUES = (0, 1, 3, 5, 8, 8, 12, 20, 31)
+DEMAPPER_SCALES = (1.0, 2.0, 4.0, 8.0, 16.0)
+NOISE_FREE_MAGNITUDES = (2, 8, 24, 90, 127)
 
 
 def setting(name, default):
@@ -37,7 +40,11 @@ class RandomTraffic(TopTest):
     members follow their leader's record. TB_UPSETS arms a store upset before
     some batches: a double-bit one retries the first job that loads its slot
     (any job of the batch may read RETRIED, at most one group does), a
-    single-bit one is corrected and changes no record."""
+    single-bit one is corrected and changes no record. TB_QUANT is the share
+    of DCI and PBCH jobs in the adaptive mode, each at a demapper scale drawn
+    from 1 to 16, and some group members get the other QUANT, so they decode
+    on their own. TB_QUANT_M writes QUANT_M now and then, always with every
+    record written, because a write with jobs in flight may reach any of them."""
 
     max_cycles = setting("TB_MAX_CYCLES", 400_000)
     backpressure = setting("TB_BACKPRESSURE", 0.3)
@@ -51,6 +58,8 @@ class RandomTraffic(TopTest):
         self.llr_faults = bool(setting("TB_LLR_FAULTS", 0))
         self.bp_share = setting("TB_BP", 0.5)
         self.group_share = setting("TB_GROUPS", 0.5)
+        self.quant_share = setting("TB_QUANT", 0.0)
+        quant_writes = bool(setting("TB_QUANT_M", 0))
         aborts = bool(setting("TB_ABORTS", 0))
         upsets = bool(setting("TB_UPSETS", 0))
         self.retried_batches = []
@@ -70,6 +79,10 @@ class RandomTraffic(TopTest):
         while submitted < total:
             upset = None
             await self.disarm_unused()
+            if quant_writes and rng.random() < 0.25:
+                await fw.wait_records()
+                await fw.set_quant_m(rng.choice(QUANT_M_VALUES))
+                self.logger.info(f"QUANT_M {fw.model.quant_target()} at cycle {env.monitor.cycle}")
             if upsets and rng.random() < 0.2:
                 upset = await self.arm_upset(rng)
             if rng.random() < 0.6:
@@ -99,6 +112,10 @@ class RandomTraffic(TopTest):
                          f"{sum(r.bp_class > 1 for r in records)} BP misses, "
                          f"{sum(r.status == ST_ABORTED for r in records)} aborted, "
                          f"{sum(r.retried for r in records)} retried")
+        if self.quant_share:
+            shifts = [r.q_shift for r in records if r.status in (ST_OK, ST_NOT_FOUND)]
+            self.logger.info(f"Q_SHIFT of the decoded records: "
+                             f"{ {s: shifts.count(s) for s in sorted(set(shifts))} }")
 
     def random_occasion(self, rng, count):
         """DCI candidates, as an occasion half of the time; in some occasions
@@ -116,6 +133,8 @@ class RandomTraffic(TopTest):
                         if rng.random() < 0.5 and base.rnti is not None:
                             rntis[0] = base.rnti
                         clone = member(jobs, base, rntis)
+                        if self.quant_share and rng.random() < 0.3:
+                            clone.desc.quant ^= 1
                         group.insert(rng.randint(group.index(base) + 1, len(group)), clone)
             group[0].desc.occ_start = 1
             group[0].desc.occ_cnt = len(group)
@@ -212,6 +231,7 @@ class RandomTraffic(TopTest):
         if rng.random() < self.bp_share:
             fields = bp_fields(bp_iter=rng.choice((1, 3, 8, 20, 63)),
                                bp_scale=rng.randint(1, 16))
+        fields.update(self.random_quant(rng))
         job = jobs.dci(K, E, log2n=log2n, list_log2=rng.choice((0, 0, 1, 2, 3)), rntis=rntis,
                        tx_rnti=tx_rnti, es_n0_db=es_n0_db, link=rng.random() < 0.1,
                        cce=rng.randint(0, 255), agg=rng.choice((1, 2, 4, 8, 16)), **fields)
@@ -227,12 +247,20 @@ class RandomTraffic(TopTest):
         log2n = rng.randint(7, 9)
         E = rng.choice((864, rng.randint(56, 1 << log2n), rng.randint(1 << log2n, 2048)))
         fields = bp_fields(bp_iter=rng.choice((2, 20))) if rng.random() < self.bp_share else {}
+        fields.update(self.random_quant(rng))
         job = jobs.pbch(E=E, log2n=log2n, list_log2=rng.choice((0, 0, 1, 3)),
                         es_n0_db=None if rng.random() < 0.4 else rng.uniform(-6.0, 2.0),
                         **fields)
         if self.llr_faults and rng.random() < 0.05:
             job = jobs.blank_pbch()
         return job
+
+    def random_quant(self, rng):
+        """QUANT 1 and a demapper scale for a share of the jobs; no draw at a share of 0."""
+        if not self.quant_share or rng.random() >= self.quant_share:
+            return {}
+        return {"quant": 1, "scale": rng.choice(DEMAPPER_SCALES),
+                "magnitude": rng.choice(NOISE_FREE_MAGNITUDES)}
 
     @staticmethod
     def faulty_dci(rng):
