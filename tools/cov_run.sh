@@ -38,7 +38,43 @@ build_model() {
   done <<<"${RUN_PARAMETERS:-}"
   verilator "${options[@]}" -f "$RUN_FILELIST" "$harness" \
     -LDFLAGS "-Wl,-rpath,$library_dir -L$library_dir -lcocotbvpi_verilator"
-  make -s -C "$model_dir" -f Vtop.mk -j "$jobs" OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
+  local build=(make -s --no-print-directory -C "$model_dir" -f Vtop.mk -j "$jobs"
+    OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og)
+  if [ -n "${RUN_RUNTIME_DIR:-}" ]; then
+    "${build[@]}" Vtop__ALL.a verilator.o
+    share_runtime "$model_dir" "${build[@]}"
+  fi
+  "${build[@]}"
+}
+
+# Shared run-time library
+# Verilator's run-time objects do not depend on the design, and compiling
+# them took about half of a unit model's build. The first model built with a
+# given set of compile commands puts them in RUN_RUNTIME_DIR, and the other
+# models copy them from there. The copies are newer than Vtop.mk, so make
+# keeps them.
+share_runtime() {
+  local model_dir=$1
+  shift
+  local build=("$@") objects key store lock
+  objects=$("${build[@]}" --eval 'runtime-objects: ; @echo $(VK_GLOBAL_OBJS)' runtime-objects)
+  [ -n "$objects" ] || return 0
+  key=$("${build[@]}" -j 1 -B -n $objects | sort | sha1sum | cut -c1-16)
+  store=$RUN_RUNTIME_DIR/$key
+  mkdir -p "$RUN_RUNTIME_DIR"
+  exec {lock}>"$store.lock"
+  flock "$lock"
+  if [ ! -f "$store/complete" ]; then
+    "${build[@]}" $objects
+    rm -rf "$store"
+    mkdir -p "$store"
+    (cd "$model_dir" && cp $objects "$store/")
+    touch "$store/complete"
+  else
+    (cd "$store" && cp $objects "$model_dir/")
+  fi
+  flock -u "$lock"
+  exec {lock}>&-
 }
 
 # Run
