@@ -202,6 +202,21 @@ T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``     A UCI 
       L = 1) on both SCL engines                                          ahead of an SCL request,
                                                                           waits within the bounds,
                                                                           records vs model
+T52   Top level, adaptive quantization: each shift  ``top_quant``,        Records vs model with
+      from -2 to +4 in each rate-matching mode,     ``top_quant_jobs``    ``Q_SHIFT``, METRIC at
+      ties of the shift rule, bytes of -128, slots                        the accumulator bound,
+      emptied by the gain, the linked pair of                             UCI output image
+      design review R35, groups split by
+      ``QUANT``, followers, retries after a store
+      error and an SCL expiry, abort in
+      mid-accumulation, ``QUANT_M`` between jobs,
+      PBCH, UCI with ``QUANT`` set
+T53   Top level: random jobs with the adaptive      ``top_random_quant_`` Scoreboard
+      mode mixed in, demapper scales 1 to 16,       ``s1``, ``_s2``
+      ``QUANT_M`` written at idle, aborts, upsets
+T54   Top level: occasion and carrier-aggregation   ``top_occasion_*_``   At most 61,440 cycles,
+      targets with ``QUANT`` 1 on every candidate   ``quant`` (``_s2``,   worst of three seeds
+                                                    ``_s3``)
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
@@ -329,6 +344,21 @@ request aged by four SCL builds is taken while an SCL request waits. With BP off
 needs D of at most three decode builds, because an engine raises its next request only after
 its last build, so the run is a known issue.
 
+T52 to T54 drive and observe the ports only, except that T52 stamps SCL acceptances with the
+probe of T28 in its watchdog case. Each ``QUANT_M`` value is written with every record of
+earlier jobs written, because a write with jobs in flight may reach any of them. T52 builds
+each case on the model before it is published and fails when the model does not give the
+case its intended shift or outcome. For each shift and mode the M that gives the shift on an
+AWGN frame is chosen on the model. The ties set 4S = P M 2^(s+2) exactly and one magnitude
+below it. The bytes of -128 sit in a buffer whose S would reach the tie if they counted as
+128, so the shift shows how they are read. The R35 pair puts its +127 and -127 bytes at a
+position whose sent bit is 1 and whose LLR the model's METRIC shows, so an unsaturated sum
+(16 in place of 8 at s = +4) changes the record. The emptied slot has K - 1 sums of 127 and
+every other received sum 1, which the shift of +4 rounds to 0, beside the same bytes with K
+sums of 127 and in mode 0. A job whose LLR read is in flight at an abort must complete
+``ABORTED`` with ``Q_SHIFT`` 0 (interface section 5.6), and the same bytes are decoded again
+after the drain. UCI output images are compared with the model as in T33.
+
 3. Cover points
 ===============
 
@@ -404,6 +434,10 @@ C44   Each gate decision of the list mode: converged, oscillation and unconverge
       each let through and refused
 C45   Each class that ends an attempt after the first: resolved, converged, oscillation,
       unconverged and watchdog
+C46   Each shift s from -2 to +4 in each rate-matching mode
+C47   ``QUANT`` 0 and 1 in one occasion, and two candidates that differ only in ``QUANT``,
+      both decoded
+C48   A follower that copies a negative and a positive ``Q_SHIFT``
 ====  ===================================================================================
 
 C40 and C42 are taken from the records of jobs that an SCL engine completed, followers left
@@ -441,4 +475,9 @@ followers left out. C43 and the class of the last attempt come from the record i
 gate decisions and the classes of the attempts between the first and the last come from a
 replay of the job's attempts by the second implementation of T44, taken only for a record
 equal to its prediction, and a replay that ends otherwise than the record fails the test.
+
+C46 to C48 are taken from records with ``STATUS`` ``OK`` or ``NOT_FOUND``, C46 from jobs with
+``QUANT`` 1 that ran their own rate recovery and C48 from followers. Every bin of C46 can be
+reached with a legal E and K, so none is excluded: M = 0 gives s = +4 in every mode, and bytes
+whose mean magnitude is below M/2 give s = -2.
 
