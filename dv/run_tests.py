@@ -456,6 +456,7 @@ def build_model(model, root, hook, build_jobs, timeout):
         return str(error)
     environment = hook_environment(model["runs"][0], root, filelist, build_jobs)
     environment["RUN_MODEL_DIR"] = str(folder)
+    environment["RUN_RUNTIME_DIR"] = str(folder.parent / "runtime")
     return_code = start_hook(hook + ["build"], folder, environment, folder / "build.log", timeout)
     model["seconds"] = time.monotonic() - start
     if return_code is None:
@@ -590,6 +591,16 @@ def report(result):
     print(line, flush=True)
 
 
+def write_result(result, out_dir):
+    """Leaves the result in the run folder as soon as the run ends, so that
+    mutants and other steps can start on it before the whole set is done."""
+    folder = out_dir / result["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    partial = folder / "result.json.part"
+    partial.write_text(json.dumps(result, indent=2) + "\n")
+    partial.replace(folder / "result.json")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Runs cocotb test runs of dv/runs.")
     parser.add_argument("names", nargs="*", help="run names (default: every run)")
@@ -653,6 +664,7 @@ def main():
         for _ in chosen:
             result = pending.get()
             report(result)
+            write_result(result, out_dir)
             results.append(result)
     finally:
         pool.shutdown(wait=True, cancel_futures=True)
