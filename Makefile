@@ -120,7 +120,7 @@ mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --record
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py -j $(JOBS) --units-file dv/mutants/ci_units.txt
+	$(PYTHON) dv/mutants/run.py -j $(JOBS) --units-file dv/mutants/ci_units.txt $(MUTANT_OPTIONS)
 
 # ---------------------------------------------------------------------------
 # SCL latency
@@ -283,27 +283,38 @@ quant-short:
 # CI
 # ---------------------------------------------------------------------------
 # Each step is a make call of its own, logged to build/ci/STEP.log and printed
-# when it ends. The steps without simulation start beside the test runs.
-# Mutants and coverage wait for them, because a kill and a cover point count
-# only for runs that pass on the unmodified tree. The table at the end gives
-# the result and wall time of every step, and ci fails if any step failed.
+# when it ends. Every step starts at once but elab, which follows lint. A
+# kill and a cover point count only for runs that passed on the unmodified
+# tree, so each mutant waits for its own run to pass in make test, and the
+# cover points of make coverage wait for the end of make test. The line and
+# branch runs of make coverage need no test result and start at once. The
+# table at the end gives the result and wall time of every step, and ci fails
+# if any step failed.
 # A step of CI_KNOWN runs and prints its figures like the others. When it
 # fails only by the miss that README.md lists as a known issue (its log holds
 # CI_KNOWN_MISS and no error), it is reported as known instead of failing ci.
 CI_OUT        := build/ci
-CI_STEPS      := lint test elab mutants-ci bler-short bp-target-short bp-list-short far-short formal coverage
+CI_STEPS      := test coverage mutants-ci formal lint elab bler-short bp-target-short bp-list-short \
+                 far-short quant-short
 CI_KNOWN      := bp-list-short
 CI_KNOWN_MISS := target missed: only the SCL share or the iterations
 
 # Simulation jobs of each step, so that the steps that run together share the
-# cores.
-CI_JOBS_test       ?= $(JOBS)
-CI_JOBS_mutants-ci ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
-CI_JOBS_coverage   ?= $(shell echo $$(( $(JOBS) - ($(JOBS) + 2) / 3 )))
+# cores. Formal runs FORMAL_JOBS tasks, and the model steps one or two
+# processes each.
+CI_JOBS_test            ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CI_JOBS_coverage        ?= $(shell echo $$(( (3 * $(JOBS) + 4) / 8 )))
+CI_JOBS_mutants-ci      ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
+CI_JOBS_bp-target-short ?= 2
+
+# Further make arguments of a step
+CI_ARGS_mutants-ci := MUTANT_OPTIONS="--test-runs $(TEST_OUT) --test-end $(CI_OUT)/test.status --since $(CI_OUT)/begin"
+CI_ARGS_coverage   := COV_POINTS_AFTER=$(CI_OUT)/test.status
 
 ci:
 	@rm -rf $(CI_OUT)
 	@mkdir -p $(CI_OUT)
+	@touch $(CI_OUT)/begin
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -j $(words $(CI_STEPS)) $(addprefix ci-step-,$(CI_STEPS)); \
 	total=$$(( $$(date +%s) - begin )); \
@@ -324,8 +335,6 @@ ci:
 	cat $(CI_OUT)/times.txt; \
 	[ $$failed -eq 0 ] || { echo "ci: at least one step failed (logs in $(CI_OUT))" >&2; exit 1; }
 
-ci-step-mutants-ci ci-step-coverage: ci-step-test
-
 # Lint and elaboration write the same flattened lists, so they run in turn.
 ci-step-elab: ci-step-lint
 
@@ -334,7 +343,7 @@ ci-step-elab: ci-step-lint
 ci-step-%:
 	@echo "ci: $* started at $$(date +%T)"
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory $* $(if $(CI_JOBS_$*),JOBS=$(CI_JOBS_$*)) > $(CI_OUT)/$*.log 2>&1; \
+	$(MAKE) --no-print-directory $* $(if $(CI_JOBS_$*),JOBS=$(CI_JOBS_$*)) $(CI_ARGS_$*) > $(CI_OUT)/$*.log 2>&1; \
 	code=$$?; \
 	echo "$$code $$(( $$(date +%s) - begin ))" > $(CI_OUT)/$*.status; \
 	flock $(CI_OUT)/print.lock sh -c 'echo "==== $* ($$1, $$2 s) ===="; cat $(CI_OUT)/$*.log' sh \
