@@ -97,6 +97,9 @@ formal-task/%:
 # merged. Runs with the same top, file list and parameters share one model.
 # The instance path is taken out of every point before the merge, so that a
 # unit's point counts once whether its unit run or a top-level run took it.
+# So is the parameter suffix that the coverage simulator adds to the module
+# name of a parameterized copy (tmg_cmd_admit__D10), because without it each
+# parameter set of a module counted its branches again.
 # Line and branch figures are given for the RTL under rtl/, without the bound
 # checkers and their binds, per unit folder and in total, less the points of
 # dv/coverage/exclusions.txt, each of which carries its reason. The cover
@@ -105,6 +108,8 @@ formal-task/%:
 # or branches are below COV_TARGET, when an exclusion no longer matches its
 # line, when an RTL file is in no passing run, or when a cover point run, its
 # file or the merge script is missing or a point not excluded is unhit.
+# With COV_POINTS_AFTER set, the cover points wait until that file exists, so
+# that ci can start the runs beside make test and merge the points after it.
 COV_OUT        := build/coverage
 COV_TARGET     := 90
 COV_SELECT     ?= --group unit --exclude-tag long
@@ -143,7 +148,8 @@ coverage:
 	@[ -s $(COV_OUT)/passed.txt ] || { echo "error: no run passed, so there is no coverage data" >&2; exit 1; }
 	@mkdir -p $(COV_OUT)/points
 	@for run in $$(cat $(COV_OUT)/passed.txt); do \
-	  sed 's/\x01h\x02[^\x01\x27]*//' $(COV_OUT)/runs/$$run/coverage.dat > $(COV_OUT)/points/$$run.dat; \
+	  sed 's/\x01h\x02[^\x01\x27]*//; s/\(\x01page\x02[^\x01\x27]*\)__[^\x01\x27]*/\1/' \
+	    $(COV_OUT)/runs/$$run/coverage.dat > $(COV_OUT)/points/$$run.dat; \
 	done
 	@verilator_coverage --write $(COV_OUT)/merged.dat \
 	  $$(sed 's|.*|$(COV_OUT)/points/&.dat|' $(COV_OUT)/passed.txt)
@@ -160,7 +166,8 @@ coverage:
 	@cat $(COV_OUT)/not_merged.txt >> $(COV_OUT)/summary.txt
 	@cat $(COV_OUT)/summary.txt
 	@echo "annotated sources in $(COV_OUT)/annotated"
-	@( $(cover_points) ); echo $$? > $(COV_OUT)/points.status
+	@$(if $(COV_POINTS_AFTER),until [ -f $(COV_POINTS_AFTER) ]; do sleep 5; done;) \
+	( $(cover_points) ); echo $$? > $(COV_OUT)/points.status
 	@runs=$$(cat $(COV_OUT)/runs.status); figures=$$(cat $(COV_OUT)/figures.status); \
 	points=$$(cat $(COV_OUT)/points.status); \
 	[ "$$runs" -eq 0 ] || echo "coverage: at least one run failed on the coverage hook" >&2; \
