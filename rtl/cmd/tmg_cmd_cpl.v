@@ -221,7 +221,7 @@ module tmg_cmd_cpl (
   reg  [     RECORD_W-1:0] record;
   reg  [     RECORD_W-1:0] record_reg;
   reg  [       ADDR_W-1:0] addr_reg;
-  reg  [     ADDR_W-1:5] base_reg;
+  reg  [       ADDR_W-1:5] base_reg;
   wire [              4:0] unused_base;
 
   assign seq = ring_reg ? head_seq[SEQ_W+:SEQ_W] : head_seq[0+:SEQ_W];

@@ -27,7 +27,7 @@ module cmd_order #(
     input logic                                    job_ready,
     input logic                                    uci_ready,
     input logic                                    res_valid,
-    input logic [210:0]                            res_data
+    input logic [214:0]                            res_data
 );
 
   localparam int INDEX_W = $clog2(RING_SIZE);
@@ -47,7 +47,7 @@ module cmd_order #(
   logic [ 15:0] rec_wr_dat_strb;
   logic         rec_wr_dat_last;
   logic         job_valid;
-  logic [273:0] job_data;
+  logic [274:0] job_data;
   logic         res_ready;
 
   tmg_cmd #(
@@ -416,6 +416,7 @@ module cmd_order #(
   // its key (split)
   logic       record_follower;
   logic       record_retried;
+  logic [3:0] record_q_shift;
   logic [7:0] record_status;
   logic       split_seen;
   logic       follower_seen;
@@ -424,6 +425,7 @@ module cmd_order #(
   assign record_follower = body_first[3];
   assign record_status   = body_first[15:8];
   assign record_retried  = body_first[64+13];
+  assign record_q_shift  = body_first[64+26+:4];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -452,6 +454,7 @@ module cmd_order #(
       c_abort_aborted :
       cover (phase_rsp_ok && follower_seen && abort_seen && record_status == 8'h40);
       c_retry : cover (phase_rsp_ok && record_follower && record_retried);
+      c_shift : cover (phase_rsp_ok && record_follower && record_q_shift != 4'd0);
 `endif
     end
   end

@@ -33,7 +33,7 @@ prove_shipped: read_slang -G HP_DEPTH=16 -G NP_DEPTH=4 -I rtl/include -I rtl/com
 cutpoint w:u_cmd.rob_reserve w:u_cmd.rob_accept
 cutpoint w:u_cmd.checked_valid w:u_cmd.checked_ring w:u_cmd.checked_entry w:u_cmd.checked_tag w:u_cmd.checked_status w:u_cmd.checked_job w:u_cmd.checked_job_data
 cutpoint w:u_cmd.scan_busy w:u_cmd.scan_done_pulse w:u_cmd.lookup_role w:u_cmd.lookup_leader w:u_cmd.lookup_rntis w:u_cmd.lookup_rnti_count
-cutpoint w:u_cmd.cache_wr_ready w:u_cmd.cache_rd_ready w:u_cmd.cache_rd_stored w:u_cmd.cache_rd_done_pulse w:u_cmd.cache_rd_complete w:u_cmd.cache_rd_found w:u_cmd.cache_rd_rnti w:u_cmd.cache_rd_rnti_idx w:u_cmd.cache_rd_engine w:u_cmd.cache_rd_bp_iters w:u_cmd.cache_rd_bp_class w:u_cmd.cache_rd_retried w:u_cmd.cache_rd_metric w:u_cmd.cache_rd_payload w:u_cmd.cache_rd_bp_extra
+cutpoint w:u_cmd.cache_wr_ready w:u_cmd.cache_rd_ready w:u_cmd.cache_rd_stored w:u_cmd.cache_rd_done_pulse w:u_cmd.cache_rd_complete w:u_cmd.cache_rd_found w:u_cmd.cache_rd_rnti w:u_cmd.cache_rd_rnti_idx w:u_cmd.cache_rd_engine w:u_cmd.cache_rd_bp_iters w:u_cmd.cache_rd_bp_class w:u_cmd.cache_rd_retried w:u_cmd.cache_rd_metric w:u_cmd.cache_rd_payload w:u_cmd.cache_rd_bp_extra w:u_cmd.cache_rd_q_shift
 prep -top rob_order
 memory_map
 opt -fast

@@ -23,7 +23,7 @@ module rob_order #(
     input logic         job_ready,
     input logic         uci_ready,
     input logic         res_valid,
-    input logic [210:0] res_data
+    input logic [214:0] res_data
 );
 
   `include "tmg_defs.vh"
@@ -47,6 +47,7 @@ module rob_order #(
   localparam int RS_LEADER = Q_LEADER_LSB - Q_STATUS_LSB;
   localparam int RS_PAYLOAD = Q_PAYLOAD_LSB - Q_STATUS_LSB;
   localparam int RS_BP_EXTRA = Q_BP_EXTRA_LSB - Q_STATUS_LSB;
+  localparam int RS_Q_SHIFT = Q_Q_SHIFT_LSB - Q_STATUS_LSB;
 
   // Writer states
   localparam logic [3:0] CPL_IDLE = 4'd0;
@@ -81,7 +82,7 @@ module rob_order #(
   logic [ 15:0] rec_wr_dat_strb;
   logic         rec_wr_dat_last;
   logic         job_valid;
-  logic [273:0] job_data;
+  logic [274:0] job_data;
   logic         res_ready;
   logic         hp_aborting;
   logic         np_aborting;
@@ -429,6 +430,7 @@ module rob_order #(
     outcome[RS_LEADER+:RING_IDX_W]     = m_leader[entry];
     outcome[RS_PAYLOAD+:A_MAX]         = u_cmd.cache_rd_payload;
     outcome[RS_BP_EXTRA+:BP_LIST_W]    = u_cmd.cache_rd_bp_extra;
+    outcome[RS_Q_SHIFT+:Q_SHIFT_W]     = u_cmd.cache_rd_q_shift;
     return outcome;
   endfunction
 
@@ -488,6 +490,7 @@ module rob_order #(
       record[64+R_RETRIED_BIT]                = fields[RS_RETRIED];
       record[64+R_METRIC_LSB+:PM_W]           = fields[RS_METRIC+:PM_W];
       record[64+R_BP_EXTRA_LSB+:R_BP_EXTRA_W] = fields[RS_BP_EXTRA+:R_BP_EXTRA_W];
+      record[64+R_Q_SHIFT_LSB+:R_Q_SHIFT_W]   = fields[RS_Q_SHIFT+:R_Q_SHIFT_W];
       record[R_LEADER_LSB+:RING_IDX_W]        = fields[RS_LEADER+:RING_IDX_W];
       record[R_PAYLOAD_LSB+:PAYLOAD_W]        = fields[RS_PAYLOAD+:PAYLOAD_W];
     end
