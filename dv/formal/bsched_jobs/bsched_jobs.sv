@@ -16,6 +16,7 @@ module bsched_jobs #(
     input logic [ 3:0] job_rob,
     input logic        job_bp_en,
     input logic [ 1:0] job_bp_list,
+    input logic        job_quant,
     input logic        res_ready,
     input logic        abort_hp,
     input logic        abort_np,
@@ -24,6 +25,7 @@ module bsched_jobs #(
     input logic [ 2:0] rr_done_index,
     input logic [ 1:0] rr_done_err,
     input logic        rr_done_all_zero,
+    input logic [ 3:0] rr_done_q_shift,
     input logic        cc_req_ready,
     input logic        cc_done_pulse,
     input logic [ 1:0] scl_enable,
@@ -67,6 +69,7 @@ module bsched_jobs #(
   logic [    RESULT_W-1:0] res_data;
   logic                    rr_start_valid;
   logic [      SLOT_W-1:0] rr_start_slot;
+  logic                    rr_start_quant;
   logic                    rr_done_ready;
   logic                    cc_req_valid;
   logic [             1:0] cc_req_target;
@@ -107,6 +110,7 @@ module bsched_jobs #(
     job_data[J_LOG2N_LSB+:LOG2N_W] = 4'd9;
     job_data[J_BP_EN_LSB]          = job_bp_en;
     job_data[J_BP_LIST_LSB+:BP_LIST_W] = job_bp_list;
+    job_data[J_QUANT_LSB]          = job_quant;
     // A list of 4, the smallest that the list mode allows
     job_data[J_LIST_LSB+:LIST_LOG2_W] = LIST_LOG2_W'(BP_LIST_L_MIN);
   end
@@ -131,11 +135,13 @@ module bsched_jobs #(
       .rr_start_e            (),
       .rr_start_log2n        (),
       .rr_start_k            (),
+      .rr_start_quant        (rr_start_quant),
       .rr_done_valid         (rr_done_valid),
       .rr_done_ready         (rr_done_ready),
       .rr_done_slot          (rr_done_slot),
       .rr_done_err           (rr_done_err),
       .rr_done_all_zero      (rr_done_all_zero),
+      .rr_done_q_shift       (rr_done_q_shift),
       .cc_req_valid          (cc_req_valid),
       .cc_req_ready          (cc_req_ready),
       .cc_req_target         (cc_req_target),
@@ -236,7 +242,7 @@ module bsched_jobs #(
   logic [AGE_W-1:0]       stall;
   logic                   job_valid_last;
   logic                   job_ready_last;
-  logic [      7:0]       job_last;
+  logic [      8:0]       job_last;
   logic [LANES-1:0]       scl_hold;
   logic [      3:0]       scl_code_last;
   logic                   bp_hold;
@@ -261,7 +267,7 @@ module bsched_jobs #(
   always @(posedge clk) begin
     job_valid_last <= job_valid && !first;
     job_ready_last <= job_ready;
-    job_last       <= {job_bp_list, job_bp_en, job_rob, job_ring};
+    job_last       <= {job_quant, job_bp_list, job_bp_en, job_rob, job_ring};
     scl_hold       <= scl_res_valid & ~scl_res_ready & {LANES{!first}};
     scl_code_last  <= scl_res_code;
     bp_hold        <= bp_res_valid && !bp_res_ready && !first;
@@ -330,12 +336,13 @@ module bsched_jobs #(
   // an abort pulse, and BP within BP_REPLY cycles of the start (its own
   // watchdog). The output is stalled for at most STALL_MAX cycles in a row.
   // The SCL enables are free in every cycle, two zeros included. BP_LIST is
-  // free, and BP's extra count at most its job's BP_LIST (below).
+  // free, and BP's extra count at most its job's BP_LIST (below). QUANT and
+  // the shift of each done are free.
   always @* begin
     if (!first && rst_n) begin
       if (job_valid_last && !job_ready_last) begin
         assume (job_valid);
-        assume ({job_bp_list, job_bp_en, job_rob, job_ring} == job_last);
+        assume ({job_quant, job_bp_list, job_bp_en, job_rob, job_ring} == job_last);
       end
       if (job_valid) begin
         assume (!outstanding[job_ring][job_rob] ||
@@ -386,6 +393,7 @@ module bsched_jobs #(
   logic [SLOTS-1:0]            slot_ring;
   logic [SLOTS-1:0][ROB_W-1:0] slot_rob;
   logic [SLOTS-1:0][BP_LIST_W-1:0] slot_list;
+  logic [SLOTS-1:0]            slot_quant;
   logic [SLOTS-1:0]            alloc_one_hot;
   logic [SLOTS-1:0]            release_mask;
 
@@ -403,6 +411,7 @@ module bsched_jobs #(
         slot_ring[slot] <= job_ring;
         slot_rob[slot]  <= job_rob;
         slot_list[slot] <= job_bp_list;
+        slot_quant[slot] <= job_quant;
       end
     end
   end
@@ -584,6 +593,34 @@ module bsched_jobs #(
       // whose reload failed
       a_bp_job_list : assert (!bp_job_valid || bp_job_list == slot_list[bp_job_slot]);
       a_bp_attempt_resumed : assert (!bp_job_valid || bp_job_attempt == slot_attempt[bp_job_slot]);
+    end
+  end
+
+  // ===========================================================================
+  // Adaptive quantization
+  // ===========================================================================
+  // A job's shift is the one of its last done from rate recovery, and 0
+  // until the first. A retry's done replaces it.
+  logic [1:0][15:0][Q_SHIFT_W-1:0] shift_expected;
+  logic [Q_SHIFT_W-1:0]            res_shift;
+  logic                            res_reported;
+
+  assign res_shift    = res_data[Q_Q_SHIFT_LSB+:Q_SHIFT_W];
+  assign res_reported = res_status == ST_OK || res_status == ST_NOT_FOUND;
+
+  always @(posedge clk) begin
+    if (job_fire) shift_expected[job_ring][job_rob] <= '0;
+    if (rst_n && rr_done_valid)
+      shift_expected[slot_ring[rr_done_slot]][slot_rob[rr_done_slot]] <= rr_done_q_shift;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !first) begin
+      // Rate recovery gets the job's QUANT, and a record its job's shift
+      // when it is OK or NOT_FOUND, 0 otherwise
+      a_rr_start_quant : assert (!rr_start_valid || rr_start_quant == slot_quant[rr_start_slot]);
+      a_result_q_shift :
+      assert (!res_valid || res_shift == (res_reported ? shift_expected[res_ring][res_rob] : '0));
     end
   end
 
@@ -804,11 +841,14 @@ module bsched_jobs #(
         s_slot_id :
         assert (dut.ring_reg[slot] == slot_ring[slot] && dut.rob_reg[slot] == slot_rob[slot]);
         s_slot_list : assert (dut.bp_list_reg[slot] == slot_list[slot]);
+        s_slot_quant : assert (dut.quant_reg[slot] == slot_quant[slot]);
       end
       if (rst_n && !first && owned[slot] && !dut.sent_reg[slot]) begin
         s_slot_attempt : assert (dut.attempt_reg[slot] == slot_attempt[slot]);
         s_slot_extra :
         assert (dut.bp_extra_reg[slot] == extra_expected[slot_ring[slot]][slot_rob[slot]]);
+        s_slot_shift :
+        assert (dut.q_shift_reg[slot] == shift_expected[slot_ring[slot]][slot_rob[slot]]);
         s_slot_extra_before_miss :
         assert (!dut.to_bp_reg[slot] || extra_expected[slot_ring[slot]][slot_rob[slot]] == '0);
       end
@@ -834,6 +874,10 @@ module bsched_jobs #(
       c_scl_extra :
       cover (res_fire && res_engine != ENG_BP && res_status == ST_OK && res_extra != '0);
       c_bp_resumed : cover (bp_job_fire && bp_job_attempt != '0);
+      c_q_shift_retried :
+      cover (res_fire && res_data[Q_RETRIED_LSB] && res_status == ST_OK && res_shift != '0);
+      c_q_shift_empty :
+      cover (res_fire && res_engine == ENG_NONE && res_status == ST_NOT_FOUND && res_shift != '0);
     end
   end
 
