@@ -57,7 +57,8 @@ T8    Store: arbitration, injected errors           ``llr_store``         Data, 
 T9    Code construction over every DCI K and PBCH   ``codecon``           Model tables, ROM vs
                                                                           py3gpp
 T10   Scheduler: order, priority bound, slot        ``bsched``            One result per job
-      reuse, abort, read errors, all-zero, retry
+      reuse, abort, read errors, all-zero, retry,
+      ``Q_SHIFT`` of each ending
 T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead    ``scl``,              Survivors after each
       marks, a list ended by a kill or by a sort,   ``scl_short_reset``   sort, results, kills,
       a one-cycle reset at the end of a channel                           dead marks
@@ -86,8 +87,9 @@ T19   BP engine: every iteration's decisions,       ``bp*``               Model 
       positions, each gate decision, watchdog,
       store error and abort in a later attempt,
       ``BP_LIST`` 0
-T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``     Spec 5.3 reference,
-      cases R2, R6, R12 to R15                                            records
+T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``,    Spec 5.3 reference,
+      cases R2, R6, R12 to R15, an occasion start   ``front_cmd_cov``     records
+      that waits for a scan ended by a set-up
 T21   UCI encoder over A, N, modes, errors, abort   ``uci``               Model output image, cycle
                                                                           bound
 T22   Error unit: counts, capture, injection        ``err``               Cycle model
