@@ -206,7 +206,7 @@ Address    Name              Access  Reset        Description
 0x0C0      ``BP_AMP``        RW      0x2          BP list-mode perturbation amplitude (section 3.9)
 0x0C4      ``BP_SEED``       RW      0xACE1       BP list-mode generator seed (section 3.9)
 0x0C8      ``BP_GATE``       RW      0x30004      Gate of an extra BP attempt (section 3.9)
-0x0D0      ``QUANT_M``       RW      0x8          Target magnitude M of the adaptive mode (section 3.10)
+0x0D0      ``QUANT_M``       RW      0x4          Target magnitude M of the adaptive mode (section 3.10)
 =========  ================  ======  ===========  ==========================================
 
 Registers from 0x080 up belong to the BP engine, the watchdogs and the error unit.
@@ -515,7 +515,7 @@ The fields of ``QUANT_M`` are given in the following table.
 ===========  =====  =====  ======  =========================================================
 Register     Bits   Field  Reset   Description
 ===========  =====  =====  ======  =========================================================
-``QUANT_M``  4:0    ``M``  8       Target mean magnitude per received position, 0 to 31
+``QUANT_M``  4:0    ``M``  4       Target mean magnitude per received position, 0 to 31
 ===========  =====  =====  ======  =========================================================
 
 With M = 0 every comparison holds and s is +4. Rate recovery samples ``QUANT_M`` when it

@@ -82,7 +82,7 @@ localparam integer Q_SHIFT_W        = 4;        // shift s, two's complement
 localparam integer Q_SHIFT_MIN      = -2;
 localparam integer Q_SHIFT_MAX      = 4;
 localparam integer QUANT_M_W        = 5;        // QUANT_M.M
-localparam [QUANT_M_W-1:0] QUANT_M_RESET = 5'd8;
+localparam [QUANT_M_W-1:0] QUANT_M_RESET = 5'd4;
 
 // ===========================================================================
 // Channel LLR store

@@ -23,7 +23,7 @@ BYTE_MAX = 127
 ACC_MAX = 511
 SHIFT_MIN = -2
 SHIFT_MAX = 4
-TARGET_RESET = 8
+TARGET_RESET = 4
 
 
 def saturate(values, limit=CHANNEL_MAX):
