@@ -119,7 +119,7 @@ def test_configs():
         [(c, 0, 0) for c in quant.SCALES] + [(c, 1, RESET) for c in quant.SCALES])
     linked = quant.configs(864, True, (4, 16))
     assert {config[0] for config in linked} == set(quant.LINKED_SCALES)
-    study = quant.configs(216, False, (4, RESET, 16))
+    study = quant.configs(216, False, (6, RESET, 16))
     assert len(study) == len(set(study)) == 4 * len(quant.SCALES)
 
 
