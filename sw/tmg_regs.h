@@ -60,7 +60,7 @@
 #define TMG_BP_AMP_RESET        0x2u
 #define TMG_BP_SEED_RESET       0xACE1u
 #define TMG_BP_GATE_RESET       0x00030004u
-#define TMG_QUANT_M_RESET       0x8u
+#define TMG_QUANT_M_RESET       0x4u
 
 /* Field masks of the settings registers */
 #define TMG_BP_SHIFT_MASK       0x00000003u
