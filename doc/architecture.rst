@@ -170,6 +170,65 @@ where sat31 saturates to -31 to 31. The rounding is the symmetric rule of BP's i
 and shortened positions +31 under every shift. The record reports s in ``Q_SHIFT``, and SCL's
 ``METRIC`` is in units of these channel LLRs.
 
+4.6 Choice of M
+---------------
+
+The reset value of ``QUANT_M`` and the range of s were chosen on the bit-exact model with DCI
+K = 64, four RNTIs, L = 8 and QPSK over AWGN, the demapper writing each byte as round(c L)
+saturated to -127 to +127, with L the exact LLR in nats and c the demapper scale in bytes a
+nat. Every M was run on the same codewords, 2,000 a point on a 0.25 dB grid near BLER 1e-2
+(``tmg_model.quant --study``, the study option of the program that ``make quant`` runs). The
+following table gives the gap of the adaptive mode to the floating-point list-8 decoder at
+BLER 1e-2 in dB and, in parentheses, the share of jobs whose s lies at an end of its range
+(-2 or +4) at the grid point nearest the floating-point crossing (-0.75 dB at E = 216 and
+-7.50 dB at E = 864).
+
+=====  ==  =============  =============  =============  =============  =============  =============
+E      c   M = 4          M = 6          M = 8          M = 10         M = 12         M = 16
+=====  ==  =============  =============  =============  =============  =============  =============
+216    2   +0.08 (0 %)    +0.08 (0 %)    +0.13 (36 %)   +0.13 (100 %)  +0.13 (100 %)  +0.13 (100 %)
+216    4   +0.12 (0 %)    +0.09 (0 %)    +0.12 (0 %)    +0.13 (0 %)    +0.13 (0 %)    +0.22 (36 %)
+216    8   +0.08 (0 %)    +0.07 (0 %)    +0.13 (0 %)    +0.13 (0 %)    +0.13 (0 %)    +0.24 (0 %)
+216    16  +0.12 (0 %)    +0.07 (0 %)    +0.10 (0 %)    +0.12 (0 %)    +0.12 (0 %)    +0.24 (0 %)
+864    2   +0.15 (0 %)    +0.12 (100 %)  +0.12 (100 %)  +0.12 (100 %)  +0.12 (100 %)  +0.12 (100 %)
+864    4   +0.11 (0 %)    +0.11 (0 %)    +0.11 (0 %)    +0.19 (72 %)   +0.24 (100 %)  +0.24 (100 %)
+864    8   +0.08 (0 %)    +0.02 (0 %)    +0.02 (0 %)    +0.07 (0 %)    +0.12 (0 %)    +0.12 (0 %)
+864    16  +0.05 (0 %)    +0.03 (0 %)    +0.03 (0 %)    +0.08 (0 %)    +0.12 (0 %)    +0.12 (0 %)
+=====  ==  =============  =============  =============  =============  =============  =============
+
+Mode 0 on the same codewords has gaps of +0.08, +0.09, +0.13 and +0.49 dB at E = 216 and
++0.15, +0.11, +0.02 and +0.12 dB at E = 864 for c = 2, 4, 8 and 16. The same run sent 4,000
+DCIs at c = 16 through BP with the BP target's settings at the release's SCL BLER 1e-3
+points (-0.20 dB at E = 216 and -6.62 dB at E = 864). The share of them that BP resolves and
+the mean iterations of those resolved are given in the following table, with the shift that
+nearly every job took.
+
+==========  ====================  ====================
+M           E = 216               E = 864
+==========  ====================  ====================
+Mode 0      81.4 %, 5.72 (s 0)    49.1 %, 8.81 (s 0)
+4           90.2 %, 5.17 (s 3)    83.1 %, 7.00 (s 2)
+6           92.5 %, 4.92 (s 2)    81.0 %, 7.20 (s 1)
+8           92.5 %, 4.92 (s 2)    81.0 %, 7.20 (s 1)
+10          91.6 %, 4.85 (s 1)    81.0 %, 7.20 (s 1)
+12          91.6 %, 4.85 (s 1)    48.1 %, 8.72 (s 0)
+16          91.5 %, 4.85 (s 1)    48.1 %, 8.73 (s 0)
+==========  ====================  ====================
+
+Every M from 4 to 10 keeps the gap at c = 4, 8 and 16 within 0.13 dB, except M = 10 at
+E = 864 and c = 4, and the differences among them are within the spread of 2,000 codewords
+a point. M = 12 and 16 lose up to 0.24 dB because their larger gains clip the sums, at
+c = 4 and E = 864 at 31/16 nats with s = -2. BP at E = 864 sets the choice. With M = 4 a
+job at c = 16 takes s = 2, which clips at 7.75 nats as mode 0 does at c = 4, and BP
+resolves 83.1 %. With
+M = 6 to 10 it takes s = 1 and clips at 3.9 nats, and BP resolves 81.0 %, close to the
+80 % of the BP target. With M = 12 and 16 it takes s = 0, as mode 0 does at c = 16, and BP
+resolves less than half. The reset value of M is therefore 4.
+
+With M = 4 no job at these points has s at an end of its range, c = 2 included, so -2 to
++4 spans the demapper scales 2 to 16 at the BLER 1e-2 points of E = 216 and 864. A larger M
+moves c = 2 to the lower end (gain 4), where the mean magnitude of the sums lies below M/2.
+
 5. Code construction
 ====================
 
