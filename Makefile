@@ -264,7 +264,7 @@ bler-short:
 # recovery in mode 0 and in the adaptive mode at the reset QUANT_M, E = 108,
 # 216, 864 and linked pairs at 864. The run fails when an adaptive gap at
 # c = 4, 8 or 16 and E = 216 or 864 exceeds 0.25 dB, or when the BP target
-# misses at c = 16. The short run has E = 216 and 864 only, 1,000 codewords a
+# misses at c = 16. The short run has E = 216 and 864 only, 2,000 codewords a
 # point, and slack of 0.15 dB, 5 % and half an iteration.
 QUANT_OUT := $(CURDIR)/build/quant
 

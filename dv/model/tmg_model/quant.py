@@ -37,10 +37,10 @@ TARGET_BLER = 1e-2
 
 # Es/N0 grids in dB around BLER 1e-2; a linked pair has twice the energy
 GRIDS = {
-    (108, False): tuple(np.round(np.arange(2.0, 4.76, 0.25), 2)),
-    (216, False): tuple(np.round(np.arange(-2.0, 0.76, 0.25), 2)),
-    (864, False): tuple(np.round(np.arange(-8.5, -5.74, 0.25), 2)),
-    (864, True): tuple(np.round(np.arange(-11.5, -8.74, 0.25), 2)),
+    (108, False): (2.25, 2.5, 2.75, 3.0, 3.25, 3.5, 3.75, 4.0),
+    (216, False): (-1.75, -1.5, -1.25, -1.0, -0.75, -0.5, -0.25, 0.0),
+    (864, False): (-8.25, -8.0, -7.75, -7.5, -7.25, -7.0, -6.75, -6.5),
+    (864, True): (-11.25, -11.0, -10.75, -10.5, -10.25, -10.0, -9.75, -9.5),
 }
 SHORT_GRIDS = {
     (216, False): (-1.75, -1.25, -0.75, -0.25, 0.25),
@@ -54,12 +54,18 @@ STUDY_GRIDS = {
 # The study takes BP at the release's SCL BLER 1e-3 points instead of a sweep
 STUDY_BP_POINTS = {216: -0.20, 864: -6.62}
 
-# The short run has a tenth of the codewords or fewer, so its limits carry slack
+# SCL sweeps of the BP target around those points
+SWEEPS = {
+    216: (-0.5, -0.25, 0.0, 0.25),
+    864: (-7.0, -6.75, -6.5, -6.25),
+}
+
+# The short run has fewer codewords, so its limits carry slack
 RUNS = {
     "long": {"codewords": 4000, "grids": GRIDS, "scl": 100_000, "bp": 20_000,
-             "sweeps": bp_target.GRIDS, "gap_slack": 0.0, "share_slack": 0.0,
+             "sweeps": SWEEPS, "gap_slack": 0.0, "share_slack": 0.0,
              "iters_slack": 0.0},
-    "short": {"codewords": 1000, "grids": SHORT_GRIDS, "scl": 8_000, "bp": 2_000,
+    "short": {"codewords": 2000, "grids": SHORT_GRIDS, "scl": 8_000, "bp": 2_000,
               "sweeps": bp_target.SHORT_GRIDS, "gap_slack": 0.15, "share_slack": 0.05,
               "iters_slack": 0.5},
     "study": {"codewords": 2000, "grids": STUDY_GRIDS, "scl": 0, "bp": 4_000,
@@ -105,9 +111,9 @@ def transmit(E, count, es_n0_db, rng, linked, rnti):
 def recover(tables, llr, second, scale, quant, target):
     """Store slots, empty flags and shifts of one demapper scale and mode."""
     linked = None if second is None else channel.quantize(second, scale).astype(np.int64)
-    return ratercv.recover(channel.quantize(llr, scale).astype(np.int64), tables.K, tables.N,
-                           linked_bytes=linked, quant=quant, target=target or ratercv.TARGET_RESET,
-                           with_shift=True)
+    primary = channel.quantize(llr, scale).astype(np.int64)
+    return ratercv.recover(primary, tables.K, tables.N, linked_bytes=linked, quant=quant,
+                           target=target or ratercv.TARGET_RESET, with_shift=True)
 
 
 def correct(found, payload, rnti_index, sent, sent_index):
@@ -308,9 +314,9 @@ def gap_lines(report, run):
             if targeted:
                 verdict = "pass" if adaptive is not None and adaptive <= limit else "FAIL"
                 if verdict == "FAIL":
-                    failures.append(f"E={E} c={scale}: adaptive gap "
-                                    f"{'not measured' if adaptive is None else f'{adaptive:+.2f} dB'}"
-                                    f" against {limit:.2f} dB")
+                    measured = "not measured" if adaptive is None else f"{adaptive:+.2f} dB"
+                    failures.append(f"E={E} c={scale}: adaptive gap {measured} against "
+                                    f"{limit:.2f} dB")
             at, shifts = shifts_near(entry, (scale, 1, ratercv.TARGET_RESET), float_at)
             lines.append(f"{E:>4} {'yes' if linked else 'no':>5} {scale:>3} "
                          f"{fmt(float_at, '+9.2f'):>9} {fmt(plain, '+7.2f'):>7} "
