@@ -228,11 +228,19 @@ module tmg_scl (
   reg  [ROW_W:0] response_count_reg;
   reg            uncorrectable_reg;
   reg            request_held_reg;
+  reg  [ROW_W:0] rows_reg;
   wire [ROW_W:0] rows;
 
-  // A request stays up until the store takes it, also after an abort or an
-  // uncorrectable row, so the store never sees a request withdrawn.
-  assign rows = {{ROW_W{1'b0}}, 1'b1} << (log2n_reg - 4'd4);
+  // The row count is registered with the job, so the request valid takes no
+  // shift. A request stays up until the store takes it, also after an abort
+  // or an uncorrectable row, so the store never sees a request withdrawn.
+  always @(posedge clk) begin
+    if (accept) begin
+      rows_reg <= {{ROW_W{1'b0}}, 1'b1} << (job_log2n - 4'd4);
+    end
+  end
+
+  assign rows = rows_reg;
   assign ld_req_valid = request_held_reg || ((state_reg == STATE_LOAD) && !start_reg &&
       (request_count_reg < rows) && !uncorrectable_reg);
   assign ld_req_slot = slot_reg;

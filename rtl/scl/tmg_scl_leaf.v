@@ -48,21 +48,29 @@ module tmg_scl_leaf #(
   // The mask is applied at capture into a negative and a positive flag per
   // lane. The mask is the same for every path, so a register of the mask
   // alone would be shared by all paths and its fan-out would slow the costs.
-  reg  [PES*LLR_W-1:0] llr_reg;
+  // Each lane keeps |a| in place of a, because the costs and the order read
+  // only the size and the flags carry the sign. The negation then sits on
+  // the capture path, which has time, and not ahead of the sums and compares.
+  reg  [PES*LLR_W-1:0] absolute_reg;
   reg  [      PES-1:0] negative_reg;
   reg  [      PES-1:0] positive_reg;
+  wire [PES*LLR_W-1:0] capture_absolute;
   wire [      PES-1:0] capture_sign;
   genvar lane;
 
   generate
     for (lane = 0; lane < PES; lane = lane + 1) begin : g_sign
-      assign capture_sign[lane] = capture_data[lane*LLR_W+LLR_W-1];
+      wire [LLR_W-1:0] llr;
+
+      assign llr = capture_data[lane*LLR_W+:LLR_W];
+      assign capture_sign[lane] = llr[LLR_W-1];
+      assign capture_absolute[lane*LLR_W+:LLR_W] = llr[LLR_W-1] ? -llr : llr;
     end
   endgenerate
 
   always @(posedge clk) begin
     if (capture) begin
-      llr_reg      <= capture_data;
+      absolute_reg <= capture_absolute;
       negative_reg <= capture_mask & capture_sign;
       positive_reg <= capture_mask & ~capture_sign;
     end
@@ -93,15 +101,11 @@ module tmg_scl_leaf #(
   // eight terms and can be built as an adder tree
   generate
     for (lane = 0; lane < PES; lane = lane + 1) begin : g_term
-      wire [LLR_W-1:0] llr;
-      wire [LLR_W-1:0] negated;
+      wire [GROUP_W-1:0] absolute;
 
-      assign llr = llr_reg[lane*LLR_W+:LLR_W];
-      assign negated = -llr;
-      assign zero_term[lane*GROUP_W+:GROUP_W] = negative_reg[lane] ?
-          {{(GROUP_W - LLR_W) {1'b0}}, negated} : {GROUP_W{1'b0}};
-      assign one_term[lane*GROUP_W+:GROUP_W] = positive_reg[lane] ?
-          {{(GROUP_W - LLR_W) {1'b0}}, llr} : {GROUP_W{1'b0}};
+      assign absolute = {{(GROUP_W - LLR_W) {1'b0}}, absolute_reg[lane*LLR_W+:LLR_W]};
+      assign zero_term[lane*GROUP_W+:GROUP_W] = negative_reg[lane] ? absolute : {GROUP_W{1'b0}};
+      assign one_term[lane*GROUP_W+:GROUP_W] = positive_reg[lane] ? absolute : {GROUP_W{1'b0}};
     end
   endgenerate
 
@@ -181,11 +185,10 @@ module tmg_scl_leaf #(
   generate
     for (node = 0; node < FAST; node = node + 1) begin : g_key
       localparam [4:0] POSITION = node;
-      wire [LLR_W-1:0] llr;
-      wire [      6:0] magnitude;
+      wire [6:0] magnitude;
 
-      assign llr = llr_reg[node*LLR_W+:LLR_W];
-      assign magnitude = llr[LLR_W-1] ? -llr[6:0] : llr[6:0];
+      // The key is |a| modulo 128, so -128 reads as 0
+      assign magnitude = absolute_reg[node*LLR_W+:7];
       assign level0[node*13+:13] = {
         (removed_reg[node] ? KEY_REMOVED : {1'b0, magnitude}), POSITION
       };
