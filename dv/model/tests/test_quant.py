@@ -4,7 +4,7 @@
 import numpy as np
 import pytest
 
-from tmg_model import channel, quant, ratercv
+from tmg_model import channel, construct, quant, ratercv
 
 SEED = 8800
 RESET = ratercv.TARGET_RESET
@@ -179,3 +179,70 @@ def test_shift_helpers():
     entry = {"snrs": [0.0, 0.5, 1.0], "points": [{"c": {"shifts": shifts * k}} for k in (1, 2, 3)]}
     at, chosen = quant.shifts_near(entry, "c", 0.6)
     assert at == 0.5 and np.array_equal(chosen, shifts * 2)
+
+
+# ---------------------------------------------------------------------------
+# Rate recovery against the rule written out one position at a time
+# ---------------------------------------------------------------------------
+def scalar_recover(primary, linked, K, N, quant_mode, target):
+    E = len(primary)
+    if E >= N:
+        source = [j % N for j in range(E)]
+    elif 16 * K <= 7 * E:
+        source = [j + N - E for j in range(E)]
+    else:
+        source = list(range(E))
+    byte_max, add_max = (127, 511) if quant_mode else (31, 31)
+    accumulator = [0] * N
+    total = 0
+    for buffer in [primary] + ([linked] if linked is not None else []):
+        for j, value in enumerate(buffer):
+            value = max(-byte_max, min(byte_max, int(value)))
+            total += abs(value)
+            k = source[j]
+            accumulator[k] = max(-add_max, min(add_max, accumulator[k] + value))
+
+    shift = 0
+    if quant_mode:
+        shift = -2
+        for j in range(-2, 5):
+            if 4 * total >= min(E, N) * target * 2 ** (j + 2):
+                shift = j
+    received = set(source)
+    slot = [0] * N
+    for k in range(N):
+        v = accumulator[k]
+        if shift > 0:
+            c = (abs(v) + (1 << (shift - 1))) >> shift
+            c = c if v >= 0 else -c
+        else:
+            c = v * 2 ** -shift
+        c = max(-31, min(31, c))
+        if k not in received:
+            c = 0 if E < N and 16 * K <= 7 * E else 31
+        d = construct.SUBBLOCK_PATTERN[32 * k // N] * (N // 32) + k % (N // 32)
+        slot[d] = c
+    empty = sum(1 for k in received
+                if slot[construct.SUBBLOCK_PATTERN[32 * k // N] * (N // 32) + k % (N // 32)]) < K
+    return slot, empty, shift
+
+
+@pytest.mark.parametrize("K, E, N", [(64, 108, 128), (64, 216, 256), (40, 100, 128),
+                                     (64, 864, 512), (32, 40, 64)])
+def test_recover_matches_the_written_rule(K, E, N):
+    rng = np.random.default_rng(SEED + E)
+    for trial in range(24):
+        level = [1, 3, 8, 30, 128][trial % 5]
+        primary = np.clip(np.round(rng.normal(0, level, E)), -128, 127).astype(np.int64)
+        linked = None
+        if trial % 3 == 0:
+            linked = np.clip(np.round(rng.normal(0, level, E)), -128, 127).astype(np.int64)
+        if trial % 4 == 1:
+            primary[rng.choice(E, E // 3, replace=False)] = 0
+        for mode in (0, 1):
+            target = int(rng.integers(0, 32)) if trial % 2 else RESET
+            slot, empty, shift = ratercv.recover(primary, K, N, linked_bytes=linked,
+                                                 quant=mode, target=target, with_shift=True)
+            expected = scalar_recover(primary, linked, K, N, mode, target)
+            assert slot.tolist() == expected[0], (trial, mode)
+            assert (bool(empty), int(shift)) == expected[1:], (trial, mode)
