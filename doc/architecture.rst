@@ -873,7 +873,8 @@ Uniform bytes  864            0.001           0             0
 
 BP reported no candidate in either termination mode (0 of 120,000 in each). SCL reported
 one AWGN candidate at E = 864 with L = 4 and with L = 8 in both modes, as the single pass
-does at that point, so the run fails (a known issue of SCL). Saturated noise at E = 108 takes
+does at that point. The judgement of section 6.6 allows one such report in 120,000
+candidates at L = 4 (0.11 expected) and two at L = 8. Saturated noise at E = 108 takes
 0.63 extra attempts, more than the
 0.25 that the occasion budget allows for noise candidates at the operating point, because
 its first attempts end with few flips more often. There the list mode tests 0.18 words a
