@@ -199,10 +199,10 @@ T50   SCL jobs that end with 2 to L alive paths at  ``scl_alive``,        List e
       and a dead path of smaller metric than every                        of smallest metric
       alive path at the end                                               reported, dead paths at
                                                                           the end per engine
-T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``     A UCI request aged by
-      BP-off DCI candidates (K = E = 36, N = 64,                          four SCL builds taken
-      L = 1) on both SCL engines                                          ahead of an SCL request,
-                                                                          waits within the bounds,
+T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``,    A UCI request aged by
+      BP-off DCI candidates (K = E = 36, N = 64,    ``top_uci_aging_``    four SCL builds taken
+      L = 1) on both SCL engines, queued behind     ``steady``            ahead of an SCL request,
+      two long jobs and in a steady load                                  waits within the bounds,
                                                                           records vs model
 T52   Top level, adaptive quantization: each shift  ``top_quant``,        Records vs model with
       from -2 to +4 in each rate-matching mode,     ``top_quant_jobs``    ``Q_SHIFT``, METRIC at
@@ -345,6 +345,26 @@ which would bring D below 200 cycles. It fails unless D lies from 200 to 739 cyc
 request aged by four SCL builds is taken while an SCL request waits. With BP off that take
 needs D of at most three decode builds, because an engine raises its next request only after
 its last build, so the run is a known issue.
+
+T51 reads the same ports as T48 and loads both SCL engines with the shortest BP-off DCI
+candidates that pass the field checks (K = E = 36, N = 64, L = 1), whose decode builds take
+30 cycles. In ``top_uci_aging`` each burst publishes two long candidates (K = 164, E = 864,
+N = 512, L = 8), one for each engine, and twelve short ones whose first parity bit in
+decoding order is inverted, so that each short job ends at that bit after 22 to 25 cycles.
+The short jobs fill the store while the long ones decode, and once those end, each engine
+raises its next request about 5 cycles after its own build and the two keep code
+construction busy. One UCI job a burst is published 700 to 1,000 cycles after both long jobs
+start, and the run fails unless a UCI request aged by four SCL builds is taken while an SCL
+request waits. The early-ended jobs finish faster than the completion writer writes their
+records (a median of 32 cycles a record in this run), so the last candidates of a burst wait
+up to 192 cycles for their records with both engines idle. The idle limit of T43 is left out
+of this run for that reason, and the delays are reported. Of its 13 UCI requests, four were
+aged by four SCL builds and two of those were taken ahead of a waiting SCL request, and the
+worst UCI wait was 151 cycles and 5 builds (``make test SELECT=top_uci_aging``).
+``top_uci_aging_steady`` is a known issue: under a steady load of the same jobs, rate recovery starts one job every 35 to 49 cycles and
+an engine raises its next request only when its active job ends (83 to 86 cycles for a full
+decode), so code construction is free about 11 cycles in every 41 and takes every UCI request
+after at most one SCL build.
 
 T52 to T54 drive and observe the ports only, except that T52 stamps SCL acceptances with the
 probe of T28 in its watchdog case. Each ``QUANT_M`` value is written with every record of
