@@ -17,11 +17,12 @@ from test_top_uci import UciOutputs
 from tmg_model import codecon, ratercv, scl_fixed
 from tmg_model.construct import (PUNCTURING, REPETITION, SHORTENING, rate_matching_mode,
                                  subblock_indices)
-from tmg_model.layout import (ENGINE_NONE, RING_HP, RING_NP, ST_ABORTED, ST_NOT_FOUND, ST_OK,
+from tmg_model.layout import (ENGINE_NONE, ENGINE_SCL, RING_HP, RING_NP, ST_ABORTED, ST_NOT_FOUND, ST_OK,
                               Record)
 from tmg_model.ratematch import buffer_positions
 
 SHIFTS = range(D.Q_SHIFT_MIN, D.Q_SHIFT_MAX + 1)
+SLVERR = 2
 WDOG_SCL_RESET = 0x02000
 CODE_BITS = 104
 
@@ -424,6 +425,54 @@ class RetryKeepsShift(QuantTest):
         await env.finish()
 
 
+class ErrorRecords(QuantTest):
+    """Records of QUANT 1 jobs with another status carry Q_SHIFT 0: an LLR
+    read error, ERR_ECC after an uncorrectable row on both loads (PERSIST),
+    and ERR_WATCHDOG after two SCL expiries. Each job would have a nonzero
+    shift."""
+
+    async def scenario(self):
+        fw, jobs, env = self.fw, self.jobs, self.env
+        await self.start()
+        await fw.set_quant_m(4)
+
+        def job(label):
+            made = jobs.dci(100, 432, log2n=8, list_log2=2, es_n0_db=3.0, scale=8.0, quant=1,
+                            label=label)
+            if not model_shift(made, 4):
+                raise AssertionError(f"{label}: shift 0 on the model")
+            return made
+
+        faulty = job("LLR read error")
+        faulty.error = ("llr", SLVERR, 1)
+        await fw.submit(RING_HP, [faulty])
+        if predicted(faulty).status != D.ST_ERR_RD_SLVERR or predicted(faulty).q_shift:
+            raise AssertionError(f"model record of the read error {predicted(faulty)}")
+        await fw.wait_records(60_000)
+
+        value = ((1 << D.EI_ARM_BIT) | (1 << D.EI_DOUBLE_BIT) | (1 << D.EI_PERSIST_BIT)
+                 | (D.ECC_MEM_STORE << D.EI_MEM_LSB) | (3 << D.EI_BIT0_LSB)
+                 | (70 << D.EI_BIT1_LSB))
+        await fw.write_reg(D.REG_ECC_INJECT, value, mirror=False)
+        await fw.submit(RING_HP, [job("ERR_ECC")])
+        entry = env.scoreboard.expected[RING_HP][-1]
+        entry.record = Record(ring=RING_HP, seq=entry.seq, tag=entry.record.tag,
+                              status=D.ST_ERR_ECC, retried=1, engine=ENGINE_SCL)
+        await fw.wait_records(60_000)
+        await fw.write_reg(D.REG_ECC_INJECT, 0, mirror=False)
+
+        await fw.write_reg(D.REG_WDOG_SCL, 0)
+        await fw.submit(RING_HP, [job("ERR_WATCHDOG")])
+        entry = env.scoreboard.expected[RING_HP][-1]
+        entry.record = Record(ring=RING_HP, seq=entry.seq, tag=entry.record.tag,
+                              status=D.ST_ERR_WATCHDOG, retried=1, engine=ENGINE_SCL)
+        await fw.wait_records(60_000)
+        await fw.write_reg(D.REG_WDOG_SCL, WDOG_SCL_RESET)
+
+        await fw.submit(RING_HP, [job("after the errors")])
+        await env.finish()
+
+
 class AbortMidAccumulation(QuantTest):
     """Abort with the LLR read of a QUANT 1 job in flight, its read data held
     after a part of the buffer: the job completes ABORTED with Q_SHIFT 0.
@@ -571,6 +620,11 @@ async def quant_groups(dut):
 @cocotb.test()
 async def retry_keeps_shift(dut):
     await run(RetryKeepsShift)
+
+
+@cocotb.test()
+async def error_records(dut):
+    await run(ErrorRecords)
 
 
 @cocotb.test()
