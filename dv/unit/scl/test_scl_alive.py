@@ -6,7 +6,7 @@ import numpy as np
 
 from alive_words import (alive_at_end, channel_llrs, dead_below_choice, decoded_word,
                          ends_with_alive, find_input, metric_tie)
-from scl_env import JOB_DCI, LIST_MAX, ST_OK, Job, SclBench, check_job
+from scl_env import JOB_DCI, ST_OK, Job, SclBench, check_job
 from unit_harness import Watchdog
 
 CYCLES_PER_JOB = 4000
@@ -90,8 +90,6 @@ async def test_alive_counts(dut, list_size):
     """Two to L alive paths at the end of the code: the engine's list equals
     the model's event by event, and it reports the alive path of smallest
     metric with the RNTI of its lowest alive bit."""
-    if list_size > LIST_MAX:
-        return
     rng = np.random.default_rng(200 + list_size)
     bench = SclBench(dut, rng)
     await bench.start()
@@ -118,8 +116,6 @@ async def test_alive_counts(dut, list_size):
 async def test_dead_below_alive(dut, list_size):
     """Two or more alive paths at the end and a dead path whose metric is
     smaller than theirs: the alive path of smallest metric is reported."""
-    if list_size > LIST_MAX:
-        return
     rng = np.random.default_rng(210 + list_size)
     bench = SclBench(dut, rng)
     await bench.start()
