@@ -243,7 +243,7 @@ def test_record_carries_the_shift():
     descs = [dci(216, 64, LLR_BASE, RNTIS, quant=1, list_log2=3),
              dci(216, 64, LLR_BASE, RNTIS, quant=0, list_log2=3)]
     records, _ = run_jobs(model, descs)
-    shift = reference(llr, 64, 256, target=8)[2]
+    shift = reference(llr, 64, 256, target=ratercv.TARGET_RESET)[2]
     assert shift > 0
     assert records[0].status == layout.ST_OK and records[0].q_shift == shift
     assert records[0].payload == tuple(int(b) for b in payload)
@@ -283,7 +283,7 @@ def test_group_members_and_quant_split():
     plain = replace(follower, quant=0)
     plain_follower = replace(plain, rntis=[RNTIS[0], 0, 0, 0])
     records, leaders = run_jobs(model, [head, follower, plain, plain_follower])
-    shift = reference(llr, 64, 256, target=8)[2]
+    shift = reference(llr, 64, 256, target=ratercv.TARGET_RESET)[2]
     assert leaders == [None, 0, None, 2]
     assert records[0].found and records[0].q_shift == shift
     assert records[1].follower and records[1].status == layout.ST_NOT_FOUND
