@@ -4,7 +4,8 @@
 # Variables: root (repository path with a trailing slash), target (percent),
 # files (RTL files expected), compiled (files that a passing run compiled)
 # and exclusions (file | line | text | reason rows). The exit status is 1
-# when a figure is below the target or the data or an exclusion is unsound.
+# when the total or a unit's figure is below the target, or the data or an
+# exclusion is unsound.
 
 function unit_of(path, part) {
   split(path, part, "/")
@@ -153,6 +154,15 @@ END {
     lines_met ? "met" : "not met", branches_met ? "met" : "not met"
   if (!lines_met) fail("line coverage below " target "%")
   if (!branches_met) fail("branch coverage below " target "%")
+
+  # Each unit on its own
+  for (i = 1; i <= count; i++) {
+    unit = names[i]
+    if (lines[unit] && 100 * lines_hit[unit] < target * lines[unit])
+      fail("unit " unit " below " target "% of lines")
+    if (branches[unit] && 100 * branches_hit[unit] < target * branches[unit])
+      fail("unit " unit " below " target "% of branches")
+  }
 
   # Stale exclusions
   # A file in no run is reported below, so only files with data are checked.
