@@ -214,10 +214,22 @@ module tmg_cmd_chk #(
       job_data[J_BP_LIST_LSB+:2] != 2'd0 |-> job_data[J_LIST_LSB+:2] >= 2'd2);
 
   localparam int J_QUANT_LSB = 274;
+  localparam int Q_Q_SHIFT_LSB = 211;
 
   a_job_uci_no_quant :
   assert property (@(posedge clk) disable iff (!chk_armed)
       rst_n && job_valid && job_data[J_TYPE_LSB+:4] == TYPE_UCI |-> !job_data[J_QUANT_LSB]);
+
+  // A job sent with QUANT 0 comes back with Q_SHIFT 0
+  logic [1:0][15:0] quant_reg;
+
+  always_ff @(posedge clk) begin
+    if (job_take) quant_reg[job_ring][job_entry] <= job_data[J_QUANT_LSB];
+  end
+
+  a_result_q_shift_mode :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && res_take && !quant_reg[res_ring][res_entry] |-> res_data[Q_Q_SHIFT_LSB+:4] == 4'd0);
 
   // UCI jobs wait in the normal-ring slot, never on the job bus. The encoder
   // leaves idle only by taking a job, so its ready holds once one is offered.
