@@ -274,7 +274,7 @@ module tmg_scl (
   // ===========================================================================
   wire [     NMAX_DEC-1:0] frozen;
   wire [      CRC24_W-1:0] constant;
-  wire [              7:0] info_rd_base;
+  wire [          4*9-1:0] info_rd_address;
   wire [4*TBL_ENTRY_W-1:0] info_rd_data;
   wire [      A_MAX*8-1:0] inverse_payload;
   wire [    CRC24_W*8-1:0] inverse_parity;
@@ -311,7 +311,7 @@ module tmg_scl (
       .discard        (next_discard_pulse),
       .frozen         (frozen),
       .constant       (constant),
-      .info_rd_base   (info_rd_base),
+      .info_rd_address(info_rd_address),
       .info_rd_data   (info_rd_data),
       .inverse_payload(inverse_payload),
       .inverse_parity (inverse_parity)
@@ -358,7 +358,7 @@ module tmg_scl (
       .leaf_base       (plan_base),
       .leaf_count      (plan_count),
       .leaf_last       (plan_last),
-      .info_rd_base    (info_rd_base),
+      .info_rd_address (info_rd_address),
       .info_rd_data    (info_rd_data),
       .head_valid      (head_valid),
       .head_filled     (head_filled),

@@ -26,7 +26,7 @@ module tmg_scl_prefetch #(
     input  wire [             5:0] leaf_count,
     input  wire                    leaf_last,
     // info table read port
-    output wire [             7:0] info_rd_base,
+    output wire [     READS*9-1:0] info_rd_address,
     input  wire [READS*DATA_W-1:0] info_rd_data,
     // head leaf
     output wire                    head_valid,
@@ -123,8 +123,23 @@ module tmg_scl_prefetch #(
     end
   end
 
-  // The read address keeps its own count to take an add off the table read
-  assign info_rd_base = fill_address_reg;
+  // Each read lane keeps its own address, so the table read starts from a
+  // register and no add or lane offset lies ahead of the table decode
+  reg     [READS*9-1:0] read_address_reg;
+  wire    [        7:0] next_base;
+  integer               read;
+
+  assign next_base = take ? leaf_base : fill_address_reg + {2'd0, READS_STEP};
+
+  always @(posedge clk) begin
+    if (take || filling_reg) begin
+      for (read = 0; read < READS; read = read + 1) begin
+        read_address_reg[read*9+:9] <= {1'b0, next_base} + read[8:0];
+      end
+    end
+  end
+
+  assign info_rd_address = read_address_reg;
 
   // ===========================================================================
   // Entry buffers

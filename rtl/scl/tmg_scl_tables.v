@@ -15,7 +15,7 @@ module tmg_scl_tables (
     discard,
     frozen,
     constant,
-    info_rd_base,
+    info_rd_address,
     info_rd_data,
     inverse_payload,
     inverse_parity
@@ -38,7 +38,7 @@ module tmg_scl_tables (
   // active set
   output wire [NMAX_DEC-1:0] frozen;
   output wire [CRC24_W-1:0] constant;
-  input wire [7:0] info_rd_base;
+  input wire [4*9-1:0] info_rd_address;
   output wire [4*TBL_ENTRY_W-1:0] info_rd_data;
   output wire [A_MAX*8-1:0] inverse_payload;
   output wire [CRC24_W*8-1:0] inverse_parity;
@@ -226,7 +226,7 @@ module tmg_scl_tables (
       // Read lanes, entries past the table read as zero
       for (read = 0; read < READS; read = read + 1) begin : g_read
         wire [8:0] address;
-        assign address = {1'b0, info_rd_base} + read;
+        assign address = info_rd_address[read*9+:9];
         assign info_set[(set*READS+read)*TBL_ENTRY_W+:TBL_ENTRY_W] = (address < READ_LIMIT) ?
             {tag_mem[address[7:0]], column_mem[address[7:0]]} : {TBL_ENTRY_W{1'b0}};
       end
