@@ -534,12 +534,13 @@ def schedule(chosen, root, out_dir, hook, jobs, shared, model_root, build_timeou
                     guarded, execute, run, root, out_dir, hook, 1, prepared=prepared, model=model
                 )
 
-    # The largest model starts first and compiles with as many jobs as the
-    # runner has, because the top's model takes minutes. The others compile
-    # with one job each beside it.
+    # The largest model starts first and compiles with a job for every core,
+    # also when ci gives the runner fewer jobs, because the top's model
+    # compiles for many CPU minutes and its runs wait for it. The others
+    # compile with one job each beside it.
     by_size = sorted(models.values(), key=lambda model: (-source_size(model), str(model["dir"])))
     for index, model in enumerate(by_size):
-        build_jobs = jobs if index == 0 else 1
+        build_jobs = max(jobs, cpus) if index == 0 else 1
         future = pool.submit(build_model, model, root, hook, build_jobs, build_timeout)
         future.add_done_callback(lambda done, model=model: when_built(model, done))
     return pool, results
