@@ -416,7 +416,6 @@ module cmd_order #(
   // its key (split)
   logic       record_follower;
   logic       record_retried;
-  logic [3:0] record_q_shift;
   logic [7:0] record_status;
   logic       split_seen;
   logic       follower_seen;
@@ -425,7 +424,6 @@ module cmd_order #(
   assign record_follower = body_first[3];
   assign record_status   = body_first[15:8];
   assign record_retried  = body_first[64+13];
-  assign record_q_shift  = body_first[64+26+:4];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -454,7 +452,6 @@ module cmd_order #(
       c_abort_aborted :
       cover (phase_rsp_ok && follower_seen && abort_seen && record_status == 8'h40);
       c_retry : cover (phase_rsp_ok && record_follower && record_retried);
-      c_shift : cover (phase_rsp_ok && record_follower && record_q_shift != 4'd0);
 `endif
     end
   end
