@@ -113,7 +113,10 @@ holds one, so a normal-ring job never stalls the high-priority descriptors behin
 leaves the slot only while ``uci_ready`` is high and no other UCI job is on the job stream.
 Meanwhile the admission sends high-priority jobs, and a UCI job is never offered to a busy
 encoder. The encoder's ready does not depend on ``job_valid``, so no combinational loop is
-formed.
+formed. The completion writer keeps its own copy of ``cq_base``, loaded while
+``cq_setup_pulse`` is high. The register file raises the pulse in the first cycle that shows
+the new base and accepts a set-up only while no record is pending, so every record after a
+set-up goes to the new ring.
 
 The occasion scan, the group table and the outcome cache are parts of the command processor
 (``tmg_cmd_scan``, ``tmg_cmd_admit``, ``tmg_cmd_cache``). Descriptor client 0 also carries the
