@@ -303,7 +303,7 @@ CI_KNOWN_MISS := target missed: only the SCL share or the iterations
 # cores. Formal runs FORMAL_JOBS tasks, and the model steps one or two
 # processes each.
 CI_JOBS_test            ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-CI_JOBS_coverage        ?= $(shell echo $$(( (3 * $(JOBS) + 4) / 8 )))
+CI_JOBS_coverage        ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CI_JOBS_mutants-ci      ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 CI_JOBS_bp-target-short ?= 2
 
