@@ -229,11 +229,15 @@ module tmg_scl (
   reg            uncorrectable_reg;
   reg            request_held_reg;
   reg  [ROW_W:0] rows_reg;
+  reg            request_valid_reg;
   wire [ROW_W:0] rows;
+  wire           request_taken;
+  wire           more_rows;
+  wire           loading_next;
+  wire           uncorrectable_next;
 
-  // The row count is registered with the job, so the request valid takes no
-  // shift. A request stays up until the store takes it, also after an abort
-  // or an uncorrectable row, so the store never sees a request withdrawn.
+  // A request stays up until the store takes it, also after an abort or an
+  // uncorrectable row, so the store never sees a request withdrawn.
   always @(posedge clk) begin
     if (accept) begin
       rows_reg <= {{ROW_W{1'b0}}, 1'b1} << (job_log2n - 4'd4);
@@ -241,8 +245,30 @@ module tmg_scl (
   end
 
   assign rows = rows_reg;
-  assign ld_req_valid = request_held_reg || ((state_reg == STATE_LOAD) && !start_reg &&
-      (request_count_reg < rows) && !uncorrectable_reg);
+
+  // The request valid is a register of its own, loaded with the value that
+  // the request rule gives in the next cycle: held, or in the load state
+  // after its first cycle with rows left and no uncorrectable row. The store
+  // decodes the valid of every loader deep in its cycle, so the port must be
+  // driven by a register with no logic and no wide fan-out behind it.
+  assign request_taken = request_valid_reg && ld_req_ready;
+  assign more_rows = request_taken ? ({1'b0, request_count_reg} + 1'b1 < {1'b0, rows}) :
+      (request_count_reg < rows);
+  assign loading_next = (state_reg == STATE_LOAD) && !aborting && !(load_error && load_quiet) &&
+      !load_done;
+  assign uncorrectable_next = uncorrectable_reg ||
+      (ld_rsp_valid && ld_rsp_uncorrectable && (state_reg == STATE_LOAD));
+
+  always @(posedge clk) begin
+    if (!rst_n || accept) begin
+      request_valid_reg <= 1'b0;
+    end else begin
+      request_valid_reg <= (request_valid_reg && !ld_req_ready) ||
+          (loading_next && more_rows && !uncorrectable_next);
+    end
+  end
+
+  assign ld_req_valid = request_valid_reg;
   assign ld_req_slot = slot_reg;
   assign ld_req_row = request_count_reg[ROW_W-1:0];
   assign load_quiet = (response_count_reg == request_count_reg) && !request_held_reg;

@@ -15,6 +15,8 @@ bind tmg_scl tmg_scl_chk #(
     .job_fields     ({job_slot, job_list_log2, job_log2n, job_k, job_type, job_rnti_cnt, job_rnti}),
     .start          (start_reg),
     .ld_req_valid   (ld_req_valid),
+    .ld_req_rule    (request_held_reg || ((state_reg == STATE_LOAD) && !start_reg &&
+                     (request_count_reg < rows) && !uncorrectable_reg)),
     .ld_req_ready   (ld_req_ready),
     .ld_req_fields  ({ld_req_slot, ld_req_row}),
     .ld_rsp_valid   (ld_rsp_valid),

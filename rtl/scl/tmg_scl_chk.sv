@@ -23,6 +23,7 @@ module tmg_scl_chk #(
     input logic [                   90:0] job_fields,
     input logic                           start,
     input logic                           ld_req_valid,
+    input logic                           ld_req_rule,
     input logic                           ld_req_ready,
     input logic [                    7:0] ld_req_fields,
     input logic                           ld_rsp_valid,
@@ -85,6 +86,11 @@ module tmg_scl_chk #(
   result_held :
   assert property (held(res_valid, res_ready, res_fields))
   else $error("result withdrawn or changed before acceptance");
+
+  // The request valid is registered ahead from the request rule
+  load_rule :
+  assert property (@(posedge clk) ld_req_valid == ld_req_rule)
+  else $error("store request valid differs from the request rule");
 
   table_not_at_accept :
   assert property (@(posedge clk) !(tbl_valid && job_valid && job_ready))
