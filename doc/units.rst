@@ -481,6 +481,10 @@ of a set and rises in the cycle after the job accept or the ``next_discard_pulse
 frees the set. It is low in reset and in the first cycle after reset, so no input of the
 engine reaches it through logic.
 
+``ld_req_valid`` and ``ld_req_row`` are driven by registers as well. The valid is high while
+a request is held, and otherwise in the load state after its first cycle while rows are left
+and no row was uncorrectable. Its register is loaded a cycle ahead with that rule.
+
 The engine's sizes follow two macros of the shared definitions, so one RTL builds both the
 shipped engine and the reduced engine that the layout takes. The macros are given in the
 following table.
