@@ -26,6 +26,8 @@ module bsched_jobs #(
     input logic [ 1:0] rr_done_err,
     input logic        rr_done_all_zero,
     input logic [ 3:0] rr_done_q_shift,
+    input logic        watch_ring,
+    input logic [ 3:0] watch_rob,
     input logic        cc_req_ready,
     input logic        cc_done_pulse,
     input logic [ 1:0] scl_enable,
@@ -370,6 +372,7 @@ module bsched_jobs #(
 
   always @(posedge clk) begin
     if (!first) assume (wdog_scl == $past(wdog_scl));
+    if (!first) assume (watch_ring == $past(watch_ring) && watch_rob == $past(watch_rob));
   end
 
 `ifdef COVER_ENV
@@ -599,19 +602,24 @@ module bsched_jobs #(
   // ===========================================================================
   // Adaptive quantization
   // ===========================================================================
-  // A job's shift is the one of its last done from rate recovery, and 0
+  // The shift is followed for one job entry, named by two free inputs held
+  // constant, so the proof holds for every entry without a shadow of each.
+  // The entry's shift is the one of its last done from rate recovery, and 0
   // until the first. A retry's done replaces it.
-  logic [1:0][15:0][Q_SHIFT_W-1:0] shift_expected;
+  logic [Q_SHIFT_W-1:0]            watch_shift;
   logic [Q_SHIFT_W-1:0]            res_shift;
   logic                            res_reported;
+  logic                            res_watched;
 
   assign res_shift    = res_data[Q_Q_SHIFT_LSB+:Q_SHIFT_W];
   assign res_reported = res_status == ST_OK || res_status == ST_NOT_FOUND;
+  assign res_watched  = res_ring == watch_ring && res_rob == watch_rob;
 
   always @(posedge clk) begin
-    if (job_fire) shift_expected[job_ring][job_rob] <= '0;
-    if (rst_n && rr_done_valid)
-      shift_expected[slot_ring[rr_done_slot]][slot_rob[rr_done_slot]] <= rr_done_q_shift;
+    if (job_fire && job_ring == watch_ring && job_rob == watch_rob) watch_shift <= '0;
+    if (rst_n && rr_done_valid && slot_ring[rr_done_slot] == watch_ring &&
+        slot_rob[rr_done_slot] == watch_rob)
+      watch_shift <= rr_done_q_shift;
   end
 
   always @(posedge clk) begin
@@ -620,7 +628,7 @@ module bsched_jobs #(
       // when it is OK or NOT_FOUND, 0 otherwise
       a_rr_start_quant : assert (!rr_start_valid || rr_start_quant == slot_quant[rr_start_slot]);
       a_result_q_shift :
-      assert (!res_valid || res_shift == (res_reported ? shift_expected[res_ring][res_rob] : '0));
+      assert (!res_valid || !res_watched || res_shift == (res_reported ? watch_shift : '0));
     end
   end
 
@@ -848,7 +856,8 @@ module bsched_jobs #(
         s_slot_extra :
         assert (dut.bp_extra_reg[slot] == extra_expected[slot_ring[slot]][slot_rob[slot]]);
         s_slot_shift :
-        assert (dut.q_shift_reg[slot] == shift_expected[slot_ring[slot]][slot_rob[slot]]);
+        assert (slot_ring[slot] != watch_ring || slot_rob[slot] != watch_rob ||
+                dut.q_shift_reg[slot] == watch_shift);
         s_slot_extra_before_miss :
         assert (!dut.to_bp_reg[slot] || extra_expected[slot_ring[slot]][slot_rob[slot]] == '0);
       end
@@ -876,6 +885,7 @@ module bsched_jobs #(
       c_bp_resumed : cover (bp_job_fire && bp_job_attempt != '0);
       c_q_shift_retried :
       cover (res_fire && res_data[Q_RETRIED_LSB] && res_status == ST_OK && res_shift != '0);
+      c_q_shift_watched : cover (res_fire && res_watched && res_reported && res_shift != '0);
       c_q_shift_empty :
       cover (res_fire && res_engine == ENG_NONE && res_status == ST_NOT_FOUND && res_shift != '0);
     end
