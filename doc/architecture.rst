@@ -152,18 +152,22 @@ From the same beats rate recovery sums the magnitudes of the saturated bytes, S 
 received byte of the job (primary and linked), into 21 bits, which holds 2 x 8,192 x 127.
 The decoders see one sum per position, so the mean is taken per received position,
 P = min(E, N). After the last byte and before the first drain row, the shift is chosen as
+follows.
 
-   s = the largest j in {-2, ..., +4} with 4S >= P M 2^(j + 2), or -2 when none holds,
+::
+
+   s = the largest j in {-2, ..., +4} with 4S >= P M 2^(j + 2), or -2 when none holds
 
 with M the ``QUANT_M`` value sampled at the job's start. The comparisons are exact in
 integers and use one product P M. Whenever s lies inside its range, the mean magnitude per
 received position after the gain, S / (P 2^s), lies in [M, 2M).
 
-At the drain every accumulator value v becomes the channel LLR
+At the drain every accumulator value v becomes the channel LLR c given below.
 
-   c = sat31(sign(v) ((|v| + r) >> s)),   r = 2^(s - 1) for s > 0 and r = 0 for s = 0,
+::
 
-   c = sat31(v 2^-s) for s < 0,
+   c = sat31(sign(v) ((|v| + r) >> s))   for s >= 0, r = 2^(s - 1) for s > 0, r = 0 for s = 0
+   c = sat31(v 2^-s)                     for s < 0
 
 where sat31 saturates to -31 to 31. The rounding is the symmetric rule of BP's input shift
 (section 7.2), so a value and its negation give opposite LLRs. Punctured positions get 0

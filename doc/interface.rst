@@ -505,7 +505,7 @@ gain lies near the target M. The bit-exact rule is given in the architecture doc
 * S is the sum of the magnitudes of every saturated byte of the job, primary and linked,
   and P = min(E, N) is the number of received positions.
 * s is the largest j from -2 to +4 for which 4S >= P M 2^(j + 2), and -2 when none holds.
-* A sum v becomes sign(v) ((|v| + 2^(s-1)) >> s) for s > 0, v for s = 0 and v 2^-s for
+* A sum v becomes sign(v) ((abs(v) + 2^(s-1)) >> s) for s > 0, v for s = 0 and v 2^-s for
   s < 0, saturated to -31 to +31. Punctured positions get 0 and shortened positions +31.
 * The empty-slot rule of section 5.1 counts the final 6-bit values, so a sum that the gain
   rounds to 0 is not counted.

@@ -213,9 +213,9 @@ T52   Top level, adaptive quantization: each shift  ``top_quant``,        Record
       error and an SCL expiry, abort in
       mid-accumulation, ``QUANT_M`` between jobs,
       PBCH, UCI with ``QUANT`` set
-T53   Top level: random jobs with the adaptive      ``top_random_quant_`` Scoreboard
-      mode mixed in, demapper scales 1 to 16,       ``s1``, ``_s2``
-      ``QUANT_M`` written at idle, aborts, upsets
+T53   Top level: random jobs with the adaptive      ``top_random_``       Scoreboard
+      mode mixed in, demapper scales 1 to 16,       ``quant_s1``,
+      ``QUANT_M`` written at idle, aborts, upsets   ``_s2``
 T54   Top level: occasion and carrier-aggregation   ``top_occasion_*_``   At most 61,440 cycles,
       targets with ``QUANT`` 1 on every candidate   ``quant`` (``_s2``,   worst of three seeds
                                                     ``_s3``)
