@@ -233,6 +233,28 @@ With M = 4 no job at these points has s at an end of its range, c = 2 included, 
 +4 spans the demapper scales 2 to 16 at the BLER 1e-2 points of E = 216 and 864. A larger M
 moves c = 2 to the lower end (gain 4), where the mean magnitude of the sums lies below M/2.
 
+``make quant`` measures the targets at the reset value on 4,000 codewords a point. The
+following table gives the gaps at BLER 1e-2 in dB of the adaptive mode and, in parentheses,
+of mode 0 on the same codewords. Linked is a pair of E = 864 candidates of one codeword with
+independent noise, and mode 0 at c = 16 and E = 108 does not reach BLER 1e-2 below 4.0 dB.
+
+==  ===============  ===============  ===============  ===============
+c   E = 108          E = 216          E = 864          Linked E = 864
+==  ===============  ===============  ===============  ===============
+2   +0.02 (-0.00)    +0.04 (+0.04)    +0.17 (+0.17)
+4   +0.02 (-0.01)    +0.05 (+0.02)    +0.05 (+0.05)    +0.10 (+0.10)
+8   +0.03 (+0.24)    +0.05 (+0.05)    +0.09 (+0.06)
+16  +0.03 (none)     +0.03 (+0.42)    +0.07 (+0.19)    +0.05 (+0.21)
+==  ===============  ===============  ===============  ===============
+
+At c = 16 the same run finds the adaptive mode's SCL BLER 1e-3 point at -0.16 dB (E = 216)
+and -6.62 dB (E = 864) with 100,000 codewords a point, and there BP resolves 90.5 % and
+82.8 % of 20,000 sent DCIs with 5.14 and 7.00 iterations (81.5 % and 49.2 % in mode 0).
+Near BLER 1e-2 every job at E = 864 takes one shift, s = 0 at c = 4 and s = 2 at c = 16,
+and at E = 216 the jobs split about 70 to 30 between two neighbouring shifts. Only E = 108 at
+c = 16 reaches an end of the range: 64 % of its jobs take s = 4, where the bytes already
+saturate at 127, and its gap stays at +0.03 dB.
+
 5. Code construction
 ====================
 
