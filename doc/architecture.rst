@@ -252,8 +252,8 @@ and -6.62 dB (E = 864) with 100,000 codewords a point, and there BP resolves 90.
 82.8 % of 20,000 sent DCIs with 5.14 and 7.00 iterations (81.5 % and 49.2 % in mode 0).
 Near BLER 1e-2 every job at E = 864 takes one shift, s = 0 at c = 4 and s = 2 at c = 16,
 and at E = 216 the jobs split about 70 to 30 between two neighbouring shifts. Only E = 108 at
-c = 16 reaches an end of the range: 64 % of its jobs take s = 4, where the bytes already
-saturate at 127, and its gap stays at +0.03 dB.
+c = 16 reaches an end of the range: 64 % of its jobs take s = 4, where about 8 % of the
+bytes already saturate at 127, and its gap stays at +0.03 dB.
 
 5. Code construction
 ====================
