@@ -16,7 +16,9 @@ record, occasion and error handling. R18 to R23 come from the review of the fals
 rules, whose first version compared the decided word's discrepancy with a fraction of the
 slot's LLR magnitude, and R18, R22 and R23 fell with that test. R28 was measured on the
 list-capacity rule of R20, which the dead marks replaced. R29 to R34 come from the review of
-the build order of code construction and the BP list mode. Each fault that held is listed below with its
+the build order of code construction and the BP list mode, R35 to R39 from the review of the
+adaptive LLR quantization, and R40 to R45 from a review of the points that release 1.4 left
+open (R39 also applies to the false-report run of release 1.4). Each fault that held is listed below with its
 severity, the fix, and the test or run that covers it. A row without a test says so.
 
 2. Findings
@@ -215,6 +217,75 @@ R34   BP_ATTEMPTS of 2 bits must hold 0 (no     Low       The record gives BP_EX
                                                                                                   ``test_bp_list_in_key``;
                                                                                                   scoreboard field compare in every
                                                                                                   top-level run
+R35   Linked AL16 pair, E = 1,728, N = 512:     Medium    The adaptive accumulator saturates at   ``ratercv``
+      the primary buffer gives +127 four times            +-511 at every add in mode 0's fixed    ``test_quant_saturation_order``;
+      at one position (508), the linked one               order (primary, then linked, each in    ``top_quant``
+      +127 (saturates at 511) and three times             rate-matching order), and the model     ``accumulator_bound`` (the R35
+      -127, giving 130; summed without                    follows it.                             vector); model self-check
+      saturation it is 254, so at s = 4 the                                                       ``test_block_quant``
+      LLR is 8 instead of 16, and a rule
+      claimed to be order-free is not.
+R36   Linked AL8 pair, E = 864 each, c = 4,     Medium    The mean is taken per received          ``make quant`` (linked pairs at E
+      near BLER 1e-2: the mean magnitude per              position, P = min(E, N), over the       = 864, c = 4 and 16); ``ratercv``
+      byte is about 2.1, so a per-byte rule               magnitudes of every received byte,      ``test_quant_every_shift``;
+      picks gain 4, and the four-byte sums                primary and linked.                     ``top_quant`` ``shift_per_mode``
+      clip at 2 nats on about a fifth of the
+      repeated positions, where mode 0 never
+      clips.
+R37   A job with mean 10 and M = 8 (s = 0) is   Medium    M is sampled when a job's accumulation  ``top_quant``
+      retried from memory after an                        starts and written only while no        ``retry_keeps_shift`` and
+      uncorrectable row, and firmware writes M            decode job is in flight; which jobs a   ``target_between_jobs``; the
+      = 5 before the retry's last byte, so the            write at another time reaches is free.  testbench's QUANT_M write fails
+      retry picks s = 1 and decodes other LLRs            The BP list-mode registers follow the   with a job in flight
+      than the model expects.                             same rule.
+R38   "Nearest to M on a log2 scale" needs      Low       s is the largest j from -2 to +4 with   ``ratercv`` ``test_quant_ties``;
+      thresholds at M 2^(j + 1/2), which                  4S >= P M 2^(j+2), exact in integers,   ``top_quant`` ``ties``; cover
+      comparisons with P M 2^j cannot give,               so the mean after the shift lies in     point C46 (every s in every rate-
+      and the shifted product truncates for j             [M, 2M).                                matching mode)
+      < 0, so a model and an RTL written from
+      the plan's two sentences disagree.
+R39   A design that meets L R 2^-24 exactly     Low       Reports seen pass when they are within  ``make far``, ``make far-short``;
+      reports at least once in 100,000                    the 99 % Poisson bound of the count     model self-checks of the bound in
+      candidates with probability 17 %, so a              that the allowance gives for the run's  ``test_far``
+      false-report run that fails on any                  candidates, and the estimate must be
+      report seen fails a correct design about            within the allowance.
+      one run in five; ``make far`` on release
+      1.4 saw one such report.
+R40   ``make ci`` on a clean clone takes 3,509  Low       A mutant starts once its own run has    ``make ci`` (the README's last
+      s on 8 cores, twice the half-hour aim,              passed, runs the shortest run that      full run)
+      because every mutant and the coverage               kills it and stops at its first failed
+      builds wait for the whole of ``make                 test; coverage runs beside ``make
+      test`` and several mutants run a top-               test`` with models built once.
+      level run.
+R41   A completion-ring set-up drives           Medium    The completion writer keeps its own     ``front_cmd``
+      ``cq_base`` from the register file                  copy of the ring base, loaded on the    ``test_cq_setup_moves_records``;
+      straight into the completion writer's               set-up pulse, which the register file   ``make synth-tmg_cmd``; ``make pnr
+      address register, and the unit synthesis            raises in the first cycle that shows    PNR_TOP=tmg_cmd``
+      of ``tmg_cmd`` misses ideal clocks by               the new base.
+      5.6 ps.
+R42   The command processor's branch coverage   Low       Every uncovered branch was examined:    ``front_cmd_cov``; ``make
+      alone is 89.5 %, and its uncovered                  the reachable ones get a test, and      coverage``
+      branches were never examined, so a dead             each unreachable one an exclusion with
+      or untested branch can hide there.                  its reason. Coverage holds each unit
+                                                          to 90 % on its own.
+R43   The whole top meets the layout estimate   Medium    The worst SCL paths were restructured   ``make synth``
+      by 3.6 ps against the 150 ps margin, and            (hard decisions held in the engine,
+      syntheses of nearly equal RTL differ by             payload sources and table reads
+      up to 150 ps, so the next change can                registered, store request from
+      fail it.                                            registers). The margin is not reached
+                                                          and is listed as a known issue.
+R44   The cover bins of an SCL job that ends    Low       Inputs with two CRC-valid words that    ``scl_alive``; ``top_scl_alive``;
+      with two or more alive paths are                    differ in 26 or 27 of 64 positions,     cover point C26
+      excluded as needing two CRC-valid words,            weak LLRs there and strong ones
+      so the final choice among alive paths               elsewhere, at L = 2, 4 and 8,
+      and the skip of a dead path of smaller              including a dead path of smallest
+      metric are never exercised.                         metric; the exclusions are removed.
+R45   No top-level load ages a UCI request by   Low       Short SCL jobs queued behind two long   ``top_uci_aging``;
+      SCL builds, so the order of R30 is                  ones on both engines age UCI requests   ``top_uci_aging_steady`` (known
+      checked only by unit runs, and two top-             by four SCL builds. Under a steady      issue)
+      level runs fail as known issues.                    load of the shortest jobs rate
+                                                          recovery paces the builds and no UCI
+                                                          request waits behind more than one.
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)
