@@ -118,32 +118,40 @@ A run is tagged ``long`` when it takes too long for CI, or when it only
 repeats the checks of a run that ``make test`` keeps, at greater length or on
 another seed. The table below lists these runs.
 
-=============================== ============================ =============================================
-Run                             Checks kept in make test     Reason
-=============================== ============================ =============================================
-``scl_latency``                 ``scl``                      Same test (``test_latency``) and seed as
-                                                             ``scl``. ``make scl-latency`` runs it by name
-``top_random_long``             ``top_random_s1``            400 random jobs in place of 40
-``top_random_abort_long``       ``top_random_abort``         200 random jobs in place of 40
-``top_occasion_target_s2``      ``top_occasion_target``      Second seed of the occasion target
-``top_occasion_target_s3``      ``top_occasion_target``      Third seed of the occasion target
-``top_occasion_target_list_s2`` ``top_occasion_target_list`` Second seed of the occasion target with
-                                                             ``BP_LIST`` 3
-``top_occasion_target_list_s3`` ``top_occasion_target_list`` Third seed of the occasion target with
-                                                             ``BP_LIST`` 3
-``top_latency_ca``              ``top_latency_ca_short``     24 contended trials in place of 4.
-                                                             ``make scl-latency`` runs it by name
-``top_occasion_ca_s2``          ``top_occasion_ca``          Second seed of the carrier-aggregation target
-``top_occasion_ca_s3``          ``top_occasion_ca``          Third seed of the carrier-aggregation target
-``top_occasion_ca_list_s2``     ``top_occasion_ca_list``     Second seed of the carrier-aggregation target
-                                                             with ``BP_LIST`` 3 on the first cell
-``top_occasion_ca_list_s3``     ``top_occasion_ca_list``     Third seed of the carrier-aggregation target
-                                                             with ``BP_LIST`` 3 on the first cell
-``top_occasion_ca_side``        none                         Two loads reported without a target, run by
-                                                             ``make occasion-ca``
-``top_seq_wrap``                none                         More than 65,536 records take about an hour
-``top_gate``                    none                         Synthesized netlist, run by ``make gate``
-=============================== ============================ =============================================
+=================================== ============================== =============================================
+Run                                 Checks kept in make test       Reason
+=================================== ============================== =============================================
+``scl_latency``                     ``scl``                        Same test (``test_latency``) and seed as
+                                                                   ``scl``. ``make scl-latency`` runs it by name
+``top_random_long``                 ``top_random_s1``              400 random jobs in place of 40
+``top_random_abort_long``           ``top_random_abort``           200 random jobs in place of 40
+``top_occasion_target_s2``          ``top_occasion_target``        Second seed of the occasion target
+``top_occasion_target_s3``          ``top_occasion_target``        Third seed of the occasion target
+``top_occasion_target_list_s2``     ``top_occasion_target_list``   Second seed of the occasion target with
+                                                                   ``BP_LIST`` 3
+``top_occasion_target_list_s3``     ``top_occasion_target_list``   Third seed of the occasion target with
+                                                                   ``BP_LIST`` 3
+``top_latency_ca``                  ``top_latency_ca_short``       24 contended trials in place of 4.
+                                                                   ``make scl-latency`` runs it by name
+``top_occasion_ca_s2``              ``top_occasion_ca``            Second seed of the carrier-aggregation target
+``top_occasion_ca_s3``              ``top_occasion_ca``            Third seed of the carrier-aggregation target
+``top_occasion_ca_list_s2``         ``top_occasion_ca_list``       Second seed of the carrier-aggregation target
+                                                                   with ``BP_LIST`` 3 on the first cell
+``top_occasion_ca_list_s3``         ``top_occasion_ca_list``       Third seed of the carrier-aggregation target
+                                                                   with ``BP_LIST`` 3 on the first cell
+``top_occasion_target_quant_s2``    ``top_occasion_target_quant``  Second seed of the occasion target with
+                                                                   ``QUANT`` 1 on every candidate
+``top_occasion_target_quant_s3``    ``top_occasion_target_quant``  Third seed of the occasion target with
+                                                                   ``QUANT`` 1 on every candidate
+``top_occasion_ca_quant_s2``        ``top_occasion_ca_quant``      Second seed of the carrier-aggregation target
+                                                                   with ``QUANT`` 1 on every candidate
+``top_occasion_ca_quant_s3``        ``top_occasion_ca_quant``      Third seed of the carrier-aggregation target
+                                                                   with ``QUANT`` 1 on every candidate
+``top_occasion_ca_side``            none                           Two loads reported without a target, run by
+                                                                   ``make occasion-ca``
+``top_seq_wrap``                    none                           More than 65,536 records take about an hour
+``top_gate``                        none                           Synthesized netlist, run by ``make gate``
+=================================== ============================== =============================================
 
 6. Shared coverage models
 =========================
