@@ -142,17 +142,19 @@ scl-latency:
 # Occasion and BP targets
 # ---------------------------------------------------------------------------
 # A 48-candidate occasion at the top level, grouped and ungrouped, over three
-# seeds (target 61,440 cycles), once with BP_LIST 0 and once with BP_LIST 3 on
-# every BP candidate; ci runs the first seed of each within make test.
+# seeds (target 61,440 cycles), with BP_LIST 0, with BP_LIST 3 on every BP
+# candidate and with QUANT 1 on every candidate; ci runs the first seed of each
+# within make test.
 occasion:
 	$(PYTHON) dv/run_tests.py --tag occasion_target
 	@grep -h "occasion cycles" build/runs/top_occasion_target*/run.log | sed 's/.*occasion cycles/occasion cycles/'
 
 # Two 48-candidate occasions of two cells back to back, BP on for the first
 # and off for the second, on both SCL engines, over three seeds (target
-# 61,440 cycles), once with BP_LIST 0 and once with BP_LIST 3 on the first
-# cell, and the same load with SCL1 disabled and with BP on for both cells
-# without a target; ci runs the first seed of each target within make test.
+# 61,440 cycles), with BP_LIST 0, with BP_LIST 3 on the first cell and with
+# QUANT 1 on every candidate, and the same load with SCL1 disabled and with BP
+# on for both cells without a target; ci runs the first seed of each target
+# within make test.
 occasion-ca:
 	$(PYTHON) dv/run_tests.py --tag occasion_ca
 	@grep -h "CA occasion cycles" build/runs/top_occasion_ca*/run.log | sed 's/.*CA occasion cycles/CA occasion cycles/'
