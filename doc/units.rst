@@ -304,10 +304,13 @@ all-zero slot is included. ``rr_done_q_shift`` is the shift s of a job started w
 0 for a job started with ``rr_start_quant`` 0. The scheduler carries it into the result bus
 (``Q_Q_SHIFT_LSB``) of a job whose status is ``OK`` or ``NOT_FOUND``, and 0 otherwise.
 
-The unit takes one beat a cycle through three stages: byte saturation, rotation onto the 16
-banks, and the saturating add into a 10-bit accumulator register per position. Beside the
+The unit takes one beat a cycle through four stages: byte saturation, rotation onto the 16
+banks, the read of the accumulator row in every bank, and the saturating add into a 10-bit
+accumulator register per position. A bank that is written by one beat and added to at the
+same row by the next (the linked buffer's first beat after the primary's last) takes the
+written sum from the add stage, because its read came a cycle too early to see it. Beside the
 rotation, the magnitudes of the enabled lanes are summed in groups of four, then per beat,
-and added into S, which settles one cycle after the accumulator. The product P M is
+and added into S, which settles in the same cycle as the accumulator. The product P M is
 registered a cycle after the job's set-up. The six comparisons of 4S with P M 2^1 to P M 2^6
 are registered in the cycle after S settles, and the shift, the count of those that hold
 less two, in the cycle after that. The drain reads its first accumulator row five cycles

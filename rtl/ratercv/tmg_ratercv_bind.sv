@@ -52,6 +52,20 @@ bind tmg_ratercv tmg_ratercv_chk u_chk (
     .shift_reg         (shift_reg)
 );
 
+bind tmg_ratercv_acc tmg_ratercv_acc_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .wide        (wide),
+    .row         (row),
+    .add_en      (add_en),
+    .add_llr     (add_llr),
+    .rd_llr      (rd_llr),
+    .rd_written  (rd_written),
+    .write_en_reg(write_en_reg),
+    .write_sum   (write_sum)
+);
+
 bind tmg_ratercv_drain tmg_ratercv_drain_chk u_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -171,8 +171,10 @@ module tmg_ratercv_chk (
       in_range(int'($signed(acc_llr[10*bank+:10])), quant_reg ? 511 : 31));
   end
 
+  // The accumulator writes an add one cycle after bank_en_reg
   a_no_write_in_drain :
-  assert property (disable iff (!checking) !(bank_valid_reg && state_reg == STATE_DRAIN));
+  assert property (disable iff (!checking)
+    state_reg == STATE_DRAIN |-> !bank_valid_reg && !$past(|bank_en_reg));
 
   // ===========================================================================
   // Store rows
