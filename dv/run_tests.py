@@ -7,6 +7,8 @@ import argparse
 import ast
 import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import queue
@@ -15,6 +17,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -530,9 +533,22 @@ def schedule(chosen, root, out_dir, hook, jobs, shared, model_root, build_timeou
             if reason:
                 results.put(failed_build(run, out_dir / run["name"], prepared, reason))
             else:
-                pool.submit(
-                    guarded, execute, run, root, out_dir, hook, 1, prepared=prepared, model=model
-                )
+                with ready_lock:
+                    heapq.heappush(ready, (model["rank"], -run["timeout"], next(order), run, prepared, model))
+                pool.submit(run_next)
+
+    # Runs wait in a heap and each free job takes the first: runs of the
+    # largest model ahead of all others, then the longer runs. The top's model
+    # is the last to be built and its runs are the longest, so they must not
+    # wait behind every unit run.
+    ready = []
+    ready_lock = threading.Lock()
+    order = itertools.count()
+
+    def run_next():
+        with ready_lock:
+            _, _, _, run, prepared, model = heapq.heappop(ready)
+        guarded(execute, run, root, out_dir, hook, 1, prepared=prepared, model=model)
 
     # The largest model starts first and compiles with a job for every core,
     # also when ci gives the runner fewer jobs, because the top's model
@@ -540,6 +556,7 @@ def schedule(chosen, root, out_dir, hook, jobs, shared, model_root, build_timeou
     # compile with one job each beside it.
     by_size = sorted(models.values(), key=lambda model: (-source_size(model), str(model["dir"])))
     for index, model in enumerate(by_size):
+        model["rank"] = index
         build_jobs = max(jobs, cpus) if index == 0 else 1
         future = pool.submit(build_model, model, root, hook, build_jobs, build_timeout)
         future.add_done_callback(lambda done, model=model: when_built(model, done))
