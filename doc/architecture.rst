@@ -255,6 +255,13 @@ and at E = 216 the jobs split about 70 to 30 between two neighbouring shifts. On
 c = 16 reaches an end of the range: 64 % of its jobs take s = 4, where about 8 % of the
 bytes already saturate at 127, and its gap stays at +0.03 dB.
 
+``make far`` also runs its noise-only candidates in the adaptive mode at c = 16 (the same
+seeds, 20,000 candidates a point). SCL's upper estimate is L R 2^-24 at every point and BP's
+is at most 4.7e-9 a candidate, 6.2e-9 in the list mode. SCL reported one candidate of
+uniform bytes at E = 108 in each termination mode, within the bound of two of section 6.6,
+and BP reported none. ``make far-weak`` in the adaptive mode reports no slot at its 3,420
+points.
+
 5. Code construction
 ====================
 
