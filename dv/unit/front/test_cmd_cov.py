@@ -14,6 +14,7 @@ from test_cmd_occ import finish, found_candidate, member
 
 SEED = 83
 SLOW_SCAN = (300, 320)
+ADMIT_IDLE = 0
 
 
 class ScanWatch:
@@ -35,7 +36,7 @@ class ScanWatch:
             if not read(dut.rst_n):
                 continue
             self.starts += read(scan.start)
-            if read(admit.admit_state_reg) == 0 and read(admit.item_valid) and \
+            if read(admit.admit_state_reg) == ADMIT_IDLE and read(admit.item_valid) and \
                     read(admit.starts_occasion) and read(admit.scan_busy):
                 self.waits += 1
 
@@ -48,7 +49,7 @@ async def test_start_waits_for_cancelled_scan(dut):
     the cancelled scan has taken its reads and then groups its own
     occasion. CI of the new ring stays at 0."""
     rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
-        dut, 100000, SEED, sizes=(16, 8, 32))
+        dut, 100000, SEED)
     source = Source(rng)
     watch = ScanWatch(dut)
     await firmware.setup()
