@@ -302,9 +302,10 @@ CI_KNOWN      := bp-list-short
 CI_KNOWN_MISS := target missed: only the SCL share or the iterations
 
 # Simulation jobs of each step, so that the steps that run together share the
-# cores. Formal runs FORMAL_JOBS tasks, and the model steps one or two
-# processes each.
-CI_JOBS_test            ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# cores in about the ratio of their work, which is about 9 to 6 to 2 for
+# make test, coverage and the mutants. Formal runs FORMAL_JOBS tasks, and the
+# model steps one or two processes each.
+CI_JOBS_test            ?= $(shell echo $$(( (3 * $(JOBS) + 3) / 4 )))
 CI_JOBS_coverage        ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CI_JOBS_mutants-ci      ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 CI_JOBS_bp-target-short ?= 2
