@@ -123,8 +123,11 @@ T33   Top level: UCI at the largest E with one and  ``top_uci_limits``    Output
       two code blocks                                                     encode-time bound
 T34   Reduced engines of the layout (BP 32          ``bp_reduced``,       Model trace and results
       elements, SCL L up to 2, N up to 128)         ``scl_reduced``
-T35   False reports of noise-only DCI candidates    ``make far``          No false report; CRC
-      (bit-exact model)                                                   tests per candidate
+T35   False reports of noise-only DCI candidates    ``make far``          Reports seen within the
+      (bit-exact model), mode 0 and the adaptive                          99 % Poisson bound of
+      mode at c = 16                                                      the allowance, estimate
+                                                                          within it; CRC tests per
+                                                                          candidate
 T36   Top level: SCL dead marks on noise and on     ``top_false``         Records vs model, SCL
       decoded DCIs, an alive path pushed out,                             time of an early end, BP
       every path killed at the first CRC bit,                             trace vs model, engine
