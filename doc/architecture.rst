@@ -618,7 +618,7 @@ Memory                     Size                       Implementation
 =========================  =========================  =====================================
 Channel LLR store          256 rows x 104 bits        ``fakeram_256x128``, SECDED per row
 DMA read buffer            128 beats x 128 bits       two ``fakeregfile_128x64``
-Rate-recovery accumulator  16 banks x 32 x 6 bits     registers
+Rate-recovery accumulator  16 banks x 32 x 10 bits    registers
 BP message banks           16 x 512 x 7 bits, u and   registers
                            x 2 x 512 bits, channel
                            512 x 6 bits
