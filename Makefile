@@ -41,7 +41,7 @@ checks_of  = $(if $(filter $(TOP_BUILD),$(BUILDS)),$(or $(wildcard rtl/tmg_chk.f
 # ---------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------
-.PHONY: help lint test test-long model-test header-test scl-latency occasion occasion-ca bp-target bp-target-short bp-list bp-list-short bp-list-study bler bler-short quant quant-short elab mutants mutants-ci gate ci no-builds FORCE
+.PHONY: help lint test test-runs test-long model-test header-test scl-latency occasion occasion-ca bp-target bp-target-short bp-list bp-list-short bp-list-study bler bler-short quant quant-short elab mutants mutants-ci gate ci no-builds FORCE
 .SECONDARY:
 
 help:
@@ -110,7 +110,12 @@ model-test:
 header-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/header
 
-test: model-test header-test
+# The model's self-checks take one core for several minutes, so they run
+# beside the simulations instead of ahead of them.
+test:
+	@$(MAKE) --no-print-directory -j 3 model-test header-test test-runs
+
+test-runs:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude-tag long --summary build/runs/summary.json $(SELECT)
 
 test-long:

@@ -17,14 +17,14 @@
 # nothing past its depth, so one among the defaults fails the target too
 # (BOUNDED).
 # The shipped-size completion-order proof and the three-slot scheduler proof
-# took 200 to 700 s, and ran past 900 s beside make ci with a layout and a
-# gate-level run sharing the 8 cores, so a task has 1,800 s.
+# take 200 to 750 s alone, but 1,764 s and more than 1,800 s beside the other
+# steps of make ci on 8 cores, so a task has 3,600 s and those two start first.
 FORMAL_OUT     := build/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS    ?= 3
 FORMAL_NAMES    = $(notdir $(patsubst %/,%,$(wildcard dv/formal/*/)))
 # The longest tasks start first, so that the last ones to end are short
-FORMAL_FIRST   ?= rob_order/prove_shipped cmd_order/cover bsched_jobs/cover
+FORMAL_FIRST   ?= rob_order/prove_shipped bsched_jobs/prove_slots3 cmd_order/cover bsched_jobs/cover
 
 .PHONY: formal-tasks
 
