@@ -934,7 +934,12 @@ ring is being drained by firmware.
 Code construction builds the tables of SCL jobs first, then those of BP jobs, and those of
 UCI jobs last. A UCI job whose build has waited through four SCL builds goes before the next
 SCL build, and one that has waited through two BP builds goes before the next BP build, so
-a UCI job's build waits for at most seven builds whatever the decode load.
+a UCI job's build waits for at most seven builds whatever the decode load. The SCL aging takes
+effect when SCL requests queue up, for example short SCL jobs whose LLRs were fetched while
+longer jobs decoded. Under a steady load of the shortest SCL jobs it is not reached: a table
+build takes about 30 cycles, rate recovery starts a job every 35 to 49 cycles, and an engine
+raises its next request only when its job ends, so code construction is free between SCL
+builds and takes a waiting UCI request after at most one of them.
 
 8. Software view
 ================
