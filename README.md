@@ -62,8 +62,8 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang), `make test` (the model's
-self-checks, the register header against the specification and the shared
-definitions, then every unit and top-level test run of `dv/runs/` not tagged
+self-checks and the register header against the specification and the shared
+definitions, beside every unit and top-level test run of `dv/runs/` not tagged
 `long`), `make elab` (the synthesis tool's lint), `make mutants-ci` (every
 mutant of the table), `make bler-short`, `make bp-target-short`,
 `make bp-list-short`, `make quant-short`, `make formal`, `make far-short` and `make coverage` (line and
@@ -129,11 +129,11 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 110 runs with 604 tests, 642 model self-checks and 38 header checks; all pass but the known-issue runs `top_uci_wait_r30` and `top_uci_regime` (last full run below) | `make test` |
-| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, exclusions with reasons | 99.6 % of lines (5,269 of 5,289) and 97.8 % of branches (7,863 of 8,036), 73 lines and 4 branches excluded; the lowest unit is `cmd` at 89.5 % of branches (1,042 of 1,164), below 90 % on its own (known issues) | `make coverage` |
-| Cover points C1 to C28 and C40 to C45 over every top-level run of `make test` | every bin hit or excluded with a reason | 196 of 196 bins hit, 15 excluded with reasons (the known-issue runs `top_uci_wait_r30` and `top_uci_regime` left out) | `make coverage` |
-| Formal proofs (table below) | every task passes, none bounded | every task passes (last full run, 978 s) | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 64 rows: 58 killed, m12, m53, m57 and m64 proved equivalent, m11 and m22 waived (all 64 run by the last full run; each run once on this build before it, m31, m32, m50, m51 and m57 to m72 after their lines changed or were drawn; m71 and m72 were written by hand for the all-zero PBCH rule, because the draw found no line of that change it could mutate) | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Test runs, register header test and model self-checks | all pass | 121 runs with 645 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` (last full run below) | `make test` |
+| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,460 of 5,480) and 99.2 % of branches (2,251 of 2,267), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of both | `make coverage` |
+| Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
+| Formal proofs (table below) | every task passes, none bounded | every task passes on this build's RTL; in the last full run every task but the three-slot scheduler proof passed, which ran past the 1,800 s task limit of then under the load of `make ci` and passed alone in 221 s (see below); a task now has 3,600 s | `make formal` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 75 rows: 65 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m73 to m83 were drawn on the lines that this build changed in the command processor, register file, scheduler, SCL engine and rate recovery | `make mutants-ci` (the table's statuses by `make mutants`) |
 | Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +3.0 ps at the layout estimate, +8.9 ps between registers; 1,679,646 cells | `make synth` |
 | Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (5 laid out on this build, 6 from releases 1.4, 1.2 and 1.0 with unchanged RTL) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
@@ -142,11 +142,11 @@ The checks and targets are given in the following table.
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
 | Same, SCL unit run from the job offer | at most 1,200 cycles | 916 cycles | `make scl-latency` |
-| Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, the full contention of review R24 reached in each of 12 trials an engine | at most 1,200 cycles | 955 cycles on SCL0, 956 on SCL1 | `make scl-latency` |
-| 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 37,064 ungrouped, 27,620 with overlapping search spaces | `make occasion` |
-| Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,392 | `make occasion-ca` |
-| Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 45,103 ungrouped, 33,259 with overlapping search spaces | `make occasion` |
-| Same carrier-aggregation load with `BP_LIST` 3 on the first cell, worst of three seeds | at most 61,440 cycles | 48,539 | `make occasion-ca` |
+| Same, at the top level on each SCL engine while the other engine loads and a BP and a UCI build wait, the full contention of review R24 reached in each of 12 trials an engine | at most 1,200 cycles | 954 cycles on SCL0, 955 on SCL1 | `make scl-latency` |
+| 48-candidate occasion, levels 1 to 16, two DCI sizes, two DCIs present, BP on, L = 8, worst of three seeds | at most 61,440 cycles | 37,064 ungrouped, 27,620 with overlapping search spaces (release 1.4; seed 1 on this build in `make test`: 35,750 and 27,622) | `make occasion` |
+| Carrier aggregation: two such occasions of two cells back to back, BP on for the first and off for the second, 96 records, worst of three seeds | at most 61,440 cycles | 43,392 (release 1.4; seed 1 on this build: 43,418) | `make occasion-ca` |
+| Same 48-candidate occasion with `BP_LIST` 3 on every candidate and the reset list-mode registers, worst of three seeds | at most 61,440 cycles | 45,103 ungrouped, 33,259 with overlapping search spaces (release 1.4; seed 1 on this build: 44,578 and 32,982) | `make occasion` |
+| Same carrier-aggregation load with `BP_LIST` 3 on the first cell, worst of three seeds | at most 61,440 cycles | 48,539 (release 1.4; seed 1 on this build: 48,565) | `make occasion-ca` |
 | Same 48-candidate occasion with `QUANT` 1 on every candidate, worst of three seeds | at most 61,440 cycles | 38,206 ungrouped, 25,887 with overlapping search spaces | `make occasion` |
 | Same carrier-aggregation load with `QUANT` 1 on every candidate, worst of three seeds | at most 61,440 cycles | 43,530 | `make occasion-ca` |
 | BP share of transmitted DCIs resolved at the SCL BLER 1e-3 point, K = 64, E = 216 (-0.20 dB), mean iterations of those resolved | at least 80 %, at most 8 | 92.3 %, 4.91 | `make bp-target` |
@@ -170,7 +170,11 @@ The checks and targets are given in the following table.
 | Same slots with `QUANT` 1 at c = 16 | none | none at 3,420 points | `make far-weak` |
 
 The BLER, BP and false-report figures were measured on the bit-exact model
-with the rules of this build. SCL's BLER 1e-3 point moved down by 0.66 dB at
+with the rules of this build. The adaptive mode leaves mode 0 of the model
+unchanged, so the mode-0 figures of `make bler`, `make bp-target`,
+`make bp-list` and `make far-weak` are those of release 1.4, and this build
+ran their short forms in CI; `make far` and the adaptive-mode figures of
+`make quant`, `make far` and `make far-weak` were measured on this build. SCL's BLER 1e-3 point moved down by 0.66 dB at
 E = 216 and 1.05 dB at E = 864 with the dead marks (`make bp-target`, against
 release 1.2's points), and the BP target was measured again there. The noise
 of the false-report run is set at those points, and at E = 108 at +3.80 dB,
@@ -204,6 +208,9 @@ target.
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
 | BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.87 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 40.95 % and 39.35 %; 8.37 | `make bp-list` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
+| Adaptive quantization near BLER 1e-2, gaps to the float list-8 decoder (mode 0 in parentheses): E = 108 at c = 2, 4, 8 and 16; c = 2 at E = 216 and 864; linked pairs of E = 864 at c = 4 and 16 | none | +0.02, +0.02, +0.03, +0.03 dB (-0.00, -0.01, +0.24, none below 4.0 dB); +0.04 and +0.17 dB (the same); +0.10 and +0.05 dB (+0.10, +0.21) | `make quant` |
+| Same, shift s of the jobs at the point nearest the float crossing | none | E = 216: about 71 % and 29 % on two neighbouring shifts at every c; E = 864: one shift a scale (-1, 0, +1, +2 at c = 2, 4, 8, 16); E = 108, c = 16: 64 % at +4, the only point at an end of the range | `make quant` |
+| Rate recovery, cycles from the last LLR beat to the first drain row | none | 11 (N = 256 and 512) and 12 (N = 32 and 128) in both modes; every job one cycle longer than in release 1.4 (a gain stage in the drain) | `make test SELECT=ratercv` |
 | Records of descriptors that fail a field check, memory at its shortest latency: cycles a record on the normal ring, the high-priority ring and both together | none | 23, 23 and 23 (31 on the normal ring with write responses 4 cycles later) | `make test SELECT=top_ring_rate` |
 | UCI jobs in a train on the normal ring, cycles a job, A = 12, E = 44 and A = 200, E = 600 | none | 73 and 161 | `make test SELECT=top_ring_rate` |
 | Noise-only DCI candidates as in the sign-off table: BP iterations a candidate | none | 9.3 to 10.3 | `make far` |
@@ -307,24 +314,30 @@ violation, proved equal to its RTL
 
 ### Last full run
 
-The last `.ci/run` on a clean clone of this build ran while the whole-top
-synthesis's gate-level run and a model sweep shared the 8-core machine. Only
-the README and the unit port document changed after it. Its steps are given
-below.
+The last `.ci/run` on a clean clone of this build ran on the 8-core machine
+beside a mutant proof and a short test selection. The RTL has not changed
+since. After it the mutant table got the statuses of the rows drawn in this
+build (the equivalence proofs of m73, m78, m79 and m82, and the run of m76)
+and the new line numbers of m27 and m69, whose text had moved; a formal task
+got 3,600 s; and the model's self-checks of `make test` moved beside its
+simulations. The rows whose status or line changed were run again on their
+own, and the three-slot scheduler proof alone. The steps of the full run are
+given below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 159 |
-| `make elab` | pass | 6 |
-| `make test`: 110 runs, 604 tests, 642 model self-checks, 38 header checks | pass; `top_uci_wait_r30` and `top_uci_regime` failed as their known issues state | 1,291 |
-| `make mutants-ci`: all 64 rows, 58 killed, 6 survived (m11, m12, m22, m53, m57, m64, each waived or proved equivalent), 0 errors | pass | 2,218 |
-| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 101 |
-| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 33 |
-| `make bp-list-short` | known issue: the SCL share at E = 216 and 864 and the iteration count at E = 864 missed, every other target met | 79 |
-| `make far-short` | pass | 40 |
-| `make formal`: every task, the shipped-size completion-order proof in 646 s | pass | 978 |
-| `make coverage`: lines 99.6 %, branches 97.8 %, 196 of 196 cover-point bins | pass | 1,506 |
-| `make ci` | pass | 3,509 |
+| `make lint` | pass | 546 |
+| `make elab` | pass | 21 |
+| `make test`: 121 runs, 645 tests, 707 model self-checks (614 s ahead of the runs), 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed as their known issues state | 2,692 |
+| `make mutants-ci`: 75 rows, 62 killed, 11 survived, 2 errors | failed on m27 and m69 (line moved) and on the rows drawn in this build that were still `planned` then; afterwards m27, m69, m74 to m77, m80, m81 and m83 were each killed by their own runs, and m73, m78, m79 and m82 proved equivalent | 2,867 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 306 |
+| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 230 |
+| `make bp-list-short` | known issue: the SCL share at E = 216 and 864 and the iteration count at E = 864 missed, every other target met | 238 |
+| `make quant-short` | pass | 595 |
+| `make far-short` | pass | 201 |
+| `make formal`: every task but `bsched_jobs` `prove_slots3`, which timed out at the 1,800 s of then and passed alone afterwards in 221 s | failed | 2,585 |
+| `make coverage`: lines 99.6 %, branches 99.2 %, 232 of 232 cover-point bins | pass | 2,697 |
+| `make ci` | failed on the two steps above | 2,867 |
 
 ## Reference code
 
@@ -358,6 +371,16 @@ hang.
   now thin (+8.9 ps, a UCI encoder address register). The routed unit
   layouts are the sign-off, and every unit has positive setup and hold slack
   at both corners.
+- `make ci` took 2,867 s on 8 cores in the last full run, against the half
+  hour that CI aims at (review R40); release 1.4 took 3,509 s. A mutant now
+  starts once its own run has passed and stops at its first failed test, runs
+  the shortest run that kills it, coverage runs beside `make test` with its
+  models built once, and the model's self-checks run beside the simulations.
+  The work left is about 20,700 job-seconds of simulation, coverage and
+  mutants (measured by step on a loaded machine, not in one clean run), so 8
+  cores need about 43 minutes with nothing dropped; a shorter CI needs fewer
+  or shorter checks, which were kept. The formal step's two longest proofs run
+  past 1,700 s beside the other steps.
 - Hold slack at BC is thin on `tmg_bp` (+8.24 ps), `tmg_dma` (+11.09 ps)
   and `tmg_ratercv` (+11.97 ps), against 10 ps of hold uncertainty in the
   SDC. No DRC beyond the router's own count was run, as the kit has no
