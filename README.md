@@ -116,8 +116,8 @@ sign-off table below gives each check of the release and each target of the
 specification with its figure from this build and the make target that
 measured it. Targets are the specification's. The known issues at the end
 list what is missed or not done, among them the list mode's target of 30 %
-fewer DCIs handed to SCL and the 150 ps margin of the whole top at the layout
-estimate. None of them is a known data corruption or hang.
+fewer DCIs handed to SCL, the 150 ps margin of the whole top at the layout
+estimate and CI's half hour. None of them is a known data corruption or hang.
 
 ## Results
 
