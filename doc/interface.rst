@@ -127,7 +127,8 @@ then ignored:
   (section 3.5), whatever the strobes,
 * a ``SIZE`` value outside 2 to 1024, or a ``PI`` or ``CQ_CI`` value not below the
   ring's size, is written with at least one strobe set. The value checked is the
-  register after the strobes are applied.
+  whole 32-bit word after the strobes are applied, reserved bits included (a ``SIZE``
+  write of 0x00010002 is refused).
 
 A write to a read-only register is ignored without an error. Reserved bits read 0
 and ignore writes.
@@ -255,6 +256,15 @@ Bit    Field            Description
 
 ``HALTED`` and ``FATAL`` are set together and cleared only by reset.
 
+A descriptor is counted in ``xx_BUSY`` when the block takes it from its read buffer. A
+``STATUS`` read whose setup phase is 5 cycles after the last beat of the descriptor read is
+the first that can see it. The four read streams of the block (the two descriptor rings,
+LLR reads and UCI payload reads) share the buffer and are served in turn, so the bit is set
+at most 17 cycles after that beat. While the field checks still hold the ring's previous
+descriptor, the new one is taken later, but the bit is then already set. Only the data of a
+scan read that a ring set-up cancelled (section 5.3) can delay the bit further, by at most
+4 cycles for each of its beats that the buffer still holds.
+
 3.4 IRQ_STATUS and IRQ_ENABLE
 -----------------------------
 
@@ -309,9 +319,12 @@ has an accepted job without a record (``STATUS.xx_BUSY``). A set-up write to an 
 ring raises ``PSLVERR`` and is ignored. A descriptor ring that was disabled without an
 abort can still have jobs in flight, and they complete with records as usual, their
 sequence numbers continuing. Descriptor reads issued before a set-up complete, and their
-descriptors are accepted and processed, but they do not move the new ring's ``CI``. Records
-written after a completion-ring set-up go to the new ring from index 0. To start from a
-quiet ring, firmware aborts it and waits for ``STATUS.xx_DRAINED`` before the set-up.
+descriptors are accepted and processed, but they do not move the new ring's ``CI``. Such a
+read returns the slot as it is when the memory answers, so a descriptor that firmware
+writes there before the reads complete can get two records. An abort and drain before the
+set-up avoids this. Records written after a completion-ring set-up go to the new ring
+from index 0. To start from a quiet ring, firmware aborts it and waits for
+``STATUS.xx_DRAINED`` before the set-up.
 
 3.6 BP settings and watchdogs
 -----------------------------
@@ -323,7 +336,9 @@ rule off. ``BP_SHIFT`` is used from 0 to 2, and a value of 3 shifts by three bit
 the same rounding rule. The engines sample these registers when they accept a job. Each
 watchdog counts the cycles of the job that its engine has accepted, and its reset value
 covers the longest legal job of that engine (for BP, 63 iterations at N = 512 and the
-load). A limit of 0 makes every job expire at once.
+load). The BP and UCI engines take their watchdog limit when they accept a job, and the SCL
+watchdogs compare against ``WDOG_SCL`` as it stands. A limit of 0 makes every job expire at
+once.
 
 The reset values of the BP registers, with the descriptor settings ``TERM`` CRC, ``BP_ITER``
 20 and ``BP_SCALE`` 14, were chosen on the bit-exact model for the BP target. With the dead
@@ -361,8 +376,10 @@ Bits   Field         Description
 Every row that a loader reads with an error counts one event, so one load of a slot can
 count several, and rows read after an uncorrectable one in the same load may count too.
 The error unit registers every event once, so a count, ``ECC_FIRST`` and the interrupt
-cause follow the error by one cycle, and an event in the setup or access cycle of a
-clearing write is counted, or captured, after the clear. A write with ``PSTRB`` of zero
+cause follow the error by one cycle. A change of ``ECC_CORR``, ``ECC_UNCORR``,
+``INTERNAL_ERR`` or ``WDOG_EXP``, or a capture of ``ECC_FIRST``, at the edge that ends the
+access phase of the write that clears the register is kept after the clear, and one at an
+earlier edge is cleared. A write with ``PSTRB`` of zero
 clears nothing, and ``ECC_FIRST`` is cleared only by a write with ``PSTRB[3]`` set and
 bit 31 at 1. When both memories report an error in one cycle, both are counted and the
 store's is captured. Watchdog expiries or recheck mismatches of several sources in one cycle
@@ -606,16 +623,18 @@ No.   Status                    Failing condition
 12    ``ERR_LINK`` 0x1B         ``LINK`` on a PBCH or UCI job
 13    ``ERR_ALIGN`` 0x1C        UCI ``OUT_ADDR`` not 16-byte aligned
 14    ``ERR_OCC_VISIBLE`` 0x1D  DCI with ``OCC_START`` and ``OCC_CNT`` larger than the
-                                number of descriptors visible in the cycle in which its
-                                read is issued (``PI`` minus its own index, modulo
-                                ``SIZE``, so it counts itself)
+                                number of descriptors visible in the cycle in which the
+                                block requests its read (``PI`` minus its own index,
+                                modulo ``SIZE``, so it counts itself)
 ====  ========================  ========================================================
 
 Fields that a job type does not use are not checked (for example ``RNTI_CNT`` of a
 PBCH job, or ``OCC_START`` on the normal ring, which is ignored). N is taken from the
 descriptor as given; firmware chooses it by the standard's rule, and the block does
 not recompute it. After an ``ERR_OCC_VISIBLE`` start descriptor, the visible
-descriptors of that occasion are processed ungrouped.
+descriptors of that occasion are processed ungrouped. The request of check 14 can come some
+cycles before the read is offered on AR, and only firmware that breaks the rule of section
+5.3 can see the difference.
 
 4.4 UCI code-block rule
 -----------------------
@@ -628,9 +647,10 @@ rejected with ``ERR_UCI_CB`` unless K_r + n_PC <= N, K_r + n_PC <= E_r and
 E_r <= 8192.
 
 The encoder forms up to 32 coded bits a cycle. When the bus does not stall, a UCI job with
-A = 1,706, N = 1,024 and two code blocks completes within 600 cycles of its acceptance for
-E = 8,192 and within 900 cycles for E = 16,383, the largest E that the code-block rule
-admits.
+A = 1,706, N = 1,024 and two code blocks, alone in the block, completes within 600 cycles
+for E = 8,192 and within 900 cycles for E = 16,383, the largest E that the code-block rule
+admits. The cycles are counted from the last beat of its descriptor read to the cycle in
+which the first write address of its record is accepted.
 
 5. Operation
 ============
@@ -778,13 +798,14 @@ the rule for the followers of an occasion.
 AXI bursts already issued complete, read data is discarded and write bursts are
 finished. A decode job that rate recovery has started, or that has been offered to it,
 still reads its whole LLR buffer (and linked buffer) before it completes, so read bursts
-for it can be issued after the abort request. The UCI encoder finishes the payload read
-and output writes that it has already requested, a request waiting for the bus included,
-and requests nothing more. When the ring has no accepted job without a record and none of
-its descriptor, scan, LLR, payload or output transfers is in flight, ``STATUS.xx_DRAINED``
-and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears. For a ring with nothing
-in flight, ``STATUS.xx_DRAINED`` is set at the end of the cycle after the access phase of
-the abort write.
+for it can be issued after the abort request. A job whose LLR read failed has no result
+until its whole buffer has been read, so an abort before then completes it ``ABORTED``.
+The UCI encoder finishes the payload read and output writes that it has already requested,
+a request waiting for the bus included, and requests nothing more. When the ring has no
+accepted job without a record and none of its descriptor, scan, LLR, payload or output
+transfers is in flight, ``STATUS.xx_DRAINED`` and ``IRQ_STATUS.xx_DRAINED`` are set and
+``xx_ABORTING`` clears. For a ring with nothing in flight, ``STATUS.xx_DRAINED`` is set at
+the end of the cycle after the access phase of the abort write.
 
 5.7 Requests that meet
 ----------------------
@@ -797,8 +818,12 @@ Requests                                            Outcome
 ==================================================  ==============================================
 APB read of a register that the block updates       The read returns the value of its setup phase
 W1C of an ``IRQ_STATUS`` bit and a new event        The bit stays set
-Counter clear and a new event                       The event is counted after the clear
-``ECC_FIRST`` clear and a new error                 The new error is captured
+Counter clear and a new event                       A count change at the edge that ends the
+                                                    access phase of the clearing write is kept,
+                                                    and one at an earlier edge is cleared
+``ECC_FIRST`` clear and a new error                 A capture at the edge that ends the access
+                                                    phase of the clearing write is kept, and one
+                                                    at an earlier edge is cleared
 ``ECC_INJECT`` write and a pending injection        Section 3.7: free, except that a write with
                                                     ``PSTRB[0]`` wins over the block's clear of
                                                     ``ARM``
@@ -886,7 +911,9 @@ chose for a job with ``QUANT`` 1, and it is given in every record with ``STATUS`
 ``NOT_FOUND`` of such a job, an empty slot's included. It is 0 for a job with ``QUANT`` 0,
 for a UCI job and in every record with another status. ``ENGINE`` is 0 when a decode job ended outside
 an engine (a read error or an empty slot), and in every record of a UCI job, a rejected
-descriptor or a failed descriptor read. ``BP_ITERS`` and ``BP_CLASS`` describe the last
+descriptor or a failed descriptor read. An ``ERR_WATCHDOG`` or ``ERR_ECC`` record of a decode
+job gives in ``ENGINE`` the engine whose expiry or load ended it, has ``RETRIED`` set, and
+keeps the BP fields of a finished BP pass. ``BP_ITERS`` and ``BP_CLASS`` describe the last
 attempt of the job's finished BP pass, and ``BP_EXTRA`` is the number of that attempt, which
 is the number of extra attempts that ran (an attempt runs once its reload starts, and an
 attempt resumed after a store error counts once). A later SCL decode keeps all three. A BP
