@@ -12,6 +12,7 @@ import itertools
 import json
 import os
 import queue
+import re
 import shlex
 import shutil
 import signal
@@ -35,6 +36,7 @@ OPTIONAL_KEYS = {
     "parameters",
     "tags",
     "known_issue",
+    "known_miss",
     "timeout",
     "plusargs",
     "env",
@@ -179,6 +181,14 @@ def load_run(path):
     known_issue = data.get("known_issue")
     if known_issue is not None and not str(known_issue).strip():
         raise RunError(f"{name}: known_issue needs a reason")
+    known_miss = data.get("known_miss")
+    if (known_issue is None) != (known_miss is None):
+        raise RunError(f"{name}: known_issue and known_miss go together")
+    if known_miss is not None:
+        try:
+            re.compile(str(known_miss))
+        except re.error as error:
+            raise RunError(f"{name}: known_miss is no regular expression: {error}") from None
     return {
         "name": name,
         "toplevel": str(data["toplevel"]),
@@ -193,6 +203,7 @@ def load_run(path):
         "group": data["group"],
         "tags": as_list(data.get("tags"), "tags", name),
         "known_issue": None if known_issue is None else str(known_issue).strip(),
+        "known_miss": None if known_miss is None else str(known_miss),
         "timeout": int(data.get("timeout", DEFAULT_TIMEOUT)),
         "plusargs": as_list(data.get("plusargs"), "plusargs", name),
         "env": {str(key): str(value) for key, value in environment.items()},
@@ -274,18 +285,43 @@ def expected_tests(run, root):
 # ---------------------------------------------------------------------------
 
 
+def failure_line(element):
+    """The exception type and message that cocotb writes into a failure
+    element, as in the last line of a traceback."""
+    kind = element.get("type")
+    message = element.get("message", "")
+    return f"{kind}: {message}" if kind else message
+
+
 def read_results(path):
+    """Passed, failed and skipped test names, and (name, line) for each failed
+    test. A test that cocotb ends in error has no line."""
     tree = ElementTree.parse(path)
-    passed, failed, skipped = [], [], []
+    passed, failed, skipped, failures = [], [], [], []
     for case in tree.iter("testcase"):
         name = case.get("name", "?")
-        if case.find("failure") is not None or case.find("error") is not None:
+        failure = case.find("failure")
+        error = case.find("error")
+        if failure is not None or error is not None:
             failed.append(name)
+            failures.append((name, None if error is not None else failure_line(failure)))
         elif case.find("skipped") is not None:
             skipped.append(name)
         else:
             passed.append(name)
-    return passed, failed, skipped
+    return passed, failed, skipped, failures
+
+
+def named_miss_only(run, result, expected, return_code, failures):
+    """A known-issue run is known only when the simulation ended normally with
+    every test reported and none skipped, and each failed test failed with the
+    known miss."""
+    if run["known_miss"] is None or result["status"] != "failed" or return_code != 0:
+        return False
+    if result["skipped"] or result["passed"] + len(failures) != expected:
+        return False
+    pattern = re.compile(run["known_miss"])
+    return all(line is not None and pattern.fullmatch(line) for _, line in failures)
 
 
 def new_result(run, run_dir):
@@ -298,6 +334,8 @@ def new_result(run, run_dir):
         "failed": 0,
         "skipped": 0,
         "failed_tests": [],
+        "failures": [],
+        "known": False,
         "seconds": 0.0,
         "log": str(run_dir / "run.log"),
     }
@@ -394,7 +432,7 @@ def execute(run, root, out_dir, hook, build_jobs, prepared=None, model=None):
         result["failed"] = expected
         return result
     try:
-        passed, failed, skipped = read_results(results_file)
+        passed, failed, skipped, failures = read_results(results_file)
     except ElementTree.ParseError as error:
         result["status"] = "no-results"
         result["detail"] = f"unreadable results file: {error}"
@@ -405,6 +443,7 @@ def execute(run, root, out_dir, hook, build_jobs, prepared=None, model=None):
     result["passed"] = len(passed)
     result["skipped"] = len(skipped)
     result["failed_tests"] = failed
+    result["failures"] = [[name, line] for name, line in failures]
     result["failed"] = len(failed) + max(expected - found, 0)
     if failed:
         result["status"] = "failed"
@@ -419,6 +458,7 @@ def execute(run, root, out_dir, hook, build_jobs, prepared=None, model=None):
         result["status"] = "passed"
     if result["status"] != "passed":
         result["failed"] = max(result["failed"], 1)
+    result["known"] = named_miss_only(run, result, expected, return_code, failures)
     return result
 
 
@@ -586,10 +626,15 @@ def select(runs, args):
     return chosen
 
 
+def shorten(text, limit=240):
+    text = " ".join(text.split())
+    return text if len(text) <= limit else text[: limit - 3] + "..."
+
+
 def report(result):
     if result["status"] == "passed":
         label = "PASS"
-    elif result["known_issue"]:
+    elif result["known"]:
         label = "KNOWN"
     else:
         label = "FAIL"
@@ -599,10 +644,12 @@ def report(result):
     line = f"{label:<6}{result['name']:<38}{counts:<28}{result['seconds']:7.1f} s"
     if label != "PASS":
         line += f"\n      {result['status']}: {result['detail']}"
-        for test in result["failed_tests"]:
-            line += f"\n      failed test {test}"
+        for test, text in result["failures"]:
+            line += f"\n      failed test {test}: {shorten(text or 'error, no failure message')}"
         if result["known_issue"]:
             line += f"\n      known issue: {result['known_issue']}"
+            if not result["known"]:
+                line += "\n      not the named miss alone, so the run fails"
         line += f"\n      log {result['log']}"
     elif result["known_issue"]:
         line += "\n      passes although marked as a known issue"
@@ -692,7 +739,7 @@ def main():
         args.summary.parent.mkdir(parents=True, exist_ok=True)
         args.summary.write_text(json.dumps(results, indent=2) + "\n")
 
-    known = [item for item in results if item["known_issue"] and item["status"] != "passed"]
+    known = [item for item in results if item["known"]]
     passed = sum(item["passed"] for item in results)
     failed = sum(item["failed"] for item in results if item not in known)
     skipped = sum(item["skipped"] for item in results)

@@ -139,7 +139,7 @@ coverage:
 	@$(PYTHON) -c 'import json, sys; \
 	  runs = json.load(open(sys.argv[1])); \
 	  [print("run", run["name"], "not merged:", run["status"], run["detail"], \
-	         "(known issue)" if run["known_issue"] else "") \
+	         "(known issue)" if run.get("known") else "") \
 	   for run in runs if run["status"] != "passed"]' \
 	  $(COV_OUT)/summary.json > $(COV_OUT)/not_merged.txt
 	@missing=0; for run in $$(cat $(COV_OUT)/passed.txt); do \
@@ -195,7 +195,7 @@ cover_points = \
     last = {run["name"]: run for run in json.load(open(sys.argv[1]))}; \
     names = open(sys.argv[2]).read().split(); \
     state = {name: last[name]["status"] if name in last else "absent" for name in names}; \
-    known = {name for name in names if state[name] not in ("passed", "absent") and last[name]["known_issue"]}; \
+    known = {name for name in names if state[name] not in ("passed", "absent") and last[name].get("known")}; \
     problems = [name + " is not in the last make test" for name in names if state[name] == "absent"]; \
     problems += [name + " did not pass in the last make test" for name in names \
                  if state[name] not in ("passed", "absent") and name not in known]; \

@@ -44,7 +44,10 @@ Key             Needed   Meaning
 ``seed``        yes      Positive integer, for the simulator and for Python
 ``group``       yes      ``unit`` or ``top``
 ``tags``        no       List of words for selection (``long`` leaves ``make test``)
-``known_issue`` no       Reason text. The run is listed as a known issue
+``known_issue`` no       Reason text of a run that fails by a known miss
+                         (section 4)
+``known_miss``  no       Regular expression that the failure line of the known
+                         miss matches in full. Given with ``known_issue``
 ``timeout``     no       Wall-clock limit in seconds (default 900)
 ``plusargs``    no       List of plusargs for the simulation
 ``env``         no       Environment variables for the test module
@@ -106,10 +109,23 @@ not pass.
 4. Known issues
 ===============
 
-A run with a ``known_issue`` reason is run like any other. Its failure is
-printed with the reason and counted on a separate line, and it does not fail
-``make test``. A run that keeps failing stays in the suite with its reason.
-When it passes again, the runner says so and the key is removed.
+A run with a ``known_issue`` reason is run like any other. It counts as a
+known issue only when the simulation exits normally, the results file reports
+every test of the module with none skipped, and every test that did not pass
+failed with the known miss. The failure line of a test is the exception type
+and message that cocotb writes into the results file (for example
+``AssertionError: load short of its regime: no UCI request was passed by two
+BP builds``), and it must match ``known_miss`` in full. Such a run is printed
+with its reason and counted on a separate line, and it does not fail ``make
+test``.
+
+Any other failure fails the run and ``make test``, as it does for a run
+without the key. Examples are a check other than the known miss, a
+cycle-watchdog expiry, a test ended in error, the wall-clock limit, a
+simulator crash and a missing or short results file. The known miss is
+raised after every other check of its test, so that it hides none of them.
+A run that keeps failing stays in the suite with its reason. When it passes
+again, the runner says so and both keys are removed.
 
 5. Long runs
 ============

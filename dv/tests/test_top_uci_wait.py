@@ -260,12 +260,16 @@ class UciWaitLoad(UciTest):
             if len(order.scl_commits(engine)) < 4:
                 raise AssertionError(f"{NAMES[engine]} took {len(order.scl_commits(engine))} "
                                      "jobs during the load")
+        # shortfalls of the load itself come after every check of the block
+        shortfalls = []
         if self.require_decode_waits and decode_seen < len(waits) // 2:
-            raise AssertionError(f"only {decode_seen} of {len(waits)} UCI requests waited for a "
-                                 "decode build")
-        if self.need_aged and not aged:
-            raise AssertionError("no UCI request was passed by two BP builds")
+            shortfalls.append(f"only {decode_seen} of {len(waits)} UCI requests waited for a "
+                              "decode build")
         self.check_engines_busy()
+        if self.need_aged and not aged:
+            shortfalls.append("no UCI request was passed by two BP builds")
+        if shortfalls:
+            raise AssertionError("load short of its regime: " + "; ".join(shortfalls))
 
 
     def check_engines_busy(self):
