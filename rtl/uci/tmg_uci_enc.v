@@ -608,7 +608,11 @@ module tmg_uci_enc (
   assign beats_left = out_beats_reg - requested_reg;
   assign chunk = (beats_left > BURST) ? BURST : beats_left;
   assign owed = (sent_reg != requested_reg);
-  assign discard = (state_reg == STATE_DRAIN) && !owed;
+
+  // After a stop the FIFO is emptied only once no burst waits for the DMA or
+  // owes beats, because a request raised before the stop is still accepted
+  // and then takes its beats from the FIFO head.
+  assign discard = (state_reg == STATE_DRAIN) && !owed && !wr_pending_reg;
   assign fifo_m_ready = (owed && out_wr_dat_ready) || discard;
 
   tmg_fifo #(
@@ -643,7 +647,7 @@ module tmg_uci_enc (
       if (out_wr_req_ready) begin
         wr_pending_reg <= 1'b0;
       end
-    end else if ((state_reg == STATE_RUN) && encode_reg && (chunk != {BEATS_W{1'b0}})
+    end else if ((state_reg == STATE_RUN) && !stop && encode_reg && (chunk != {BEATS_W{1'b0}})
                  && (pushed_reg - requested_reg >= chunk)) begin
       wr_pending_reg <= 1'b1;
     end

@@ -19,6 +19,7 @@ bind tmg_uci_enc tmg_uci_enc_chk u_uci_enc_chk (
     .pay_rd_rsp_valid (pay_rd_rsp_valid),
     .pay_rd_rsp_ready (pay_rd_rsp_ready),
     .pay_rd_rsp_last  (pay_rd_rsp_last),
+    .pay_rd_rsp_err   (pay_rd_rsp_err),
     .out_wr_req_valid (out_wr_req_valid),
     .out_wr_req_ready (out_wr_req_ready),
     .out_wr_req_addr  (out_wr_req_addr),
@@ -29,6 +30,7 @@ bind tmg_uci_enc tmg_uci_enc_chk u_uci_enc_chk (
     .out_wr_dat_strb  (out_wr_dat_strb),
     .out_wr_dat_last  (out_wr_dat_last),
     .out_wr_rsp_valid (out_wr_rsp_valid),
+    .out_wr_rsp_err   (out_wr_rsp_err),
     .uci_cc_req_valid (uci_cc_req_valid),
     .uci_cc_req_ready (uci_cc_req_ready),
     .uci_cc_req_log2n (uci_cc_req_log2n),
@@ -36,5 +38,7 @@ bind tmg_uci_enc tmg_uci_enc_chk u_uci_enc_chk (
     .uci_cc_req_e     (uci_cc_req_e),
     .uci_cc_req_npc   (uci_cc_req_npc),
     .uci_cc_done_pulse(uci_cc_done_pulse),
-    .busy             (busy)
+    .busy             (busy),
+    .fifo_valid       (fifo_m_valid),
+    .fifo_discard     (discard)
 );

@@ -21,6 +21,7 @@ module tmg_uci_enc_chk (
     input logic         pay_rd_rsp_valid,
     input logic         pay_rd_rsp_ready,
     input logic         pay_rd_rsp_last,
+    input logic [  1:0] pay_rd_rsp_err,
     input logic         out_wr_req_valid,
     input logic         out_wr_req_ready,
     input logic [ 39:0] out_wr_req_addr,
@@ -31,6 +32,7 @@ module tmg_uci_enc_chk (
     input logic [ 15:0] out_wr_dat_strb,
     input logic         out_wr_dat_last,
     input logic         out_wr_rsp_valid,
+    input logic [  1:0] out_wr_rsp_err,
     input logic         uci_cc_req_valid,
     input logic         uci_cc_req_ready,
     input logic [  3:0] uci_cc_req_log2n,
@@ -38,7 +40,10 @@ module tmg_uci_enc_chk (
     input logic [ 13:0] uci_cc_req_e,
     input logic [  1:0] uci_cc_req_npc,
     input logic         uci_cc_done_pulse,
-    input logic         busy
+    input logic         busy,
+    // output FIFO head and its discard after a stop
+    input logic         fifo_valid,
+    input logic         fifo_discard
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -61,21 +66,51 @@ module tmg_uci_enc_chk (
   logic [10:0] beats_owed;
   logic        burst_open;
   logic [ 3:0] burst_beats;
+  logic        stopped;
+  logic        stop_seen;
+  logic        read_waiting;
+  logic        write_waiting;
+  logic        build_waiting;
+  logic        read_new;
+  logic        write_new;
+  logic        build_new;
+
+  // Abort, expiry or an error response of a job that has no result yet
+  assign stop_seen = job_open && !res_valid && (abort_np
+      || (out_wr_rsp_valid && out_wr_rsp_err[1])
+      || (pay_rd_rsp_valid && pay_rd_rsp_ready && pay_rd_rsp_last && pay_rd_rsp_err[1]));
+
+  // A request offered in a cycle that does not continue a waiting one
+  assign read_new  = pay_rd_req_valid && !read_waiting;
+  assign write_new = out_wr_req_valid && !write_waiting;
+  assign build_new = uci_cc_req_valid && !build_waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_open    <= 1'b0;
-      read_open   <= 1'b0;
-      build_open  <= 1'b0;
-      writes_open <= '0;
-      beats_owed  <= '0;
-      burst_beats <= '0;
+      job_open      <= 1'b0;
+      read_open     <= 1'b0;
+      build_open    <= 1'b0;
+      writes_open   <= '0;
+      beats_owed    <= '0;
+      burst_beats   <= '0;
+      stopped       <= 1'b0;
+      read_waiting  <= 1'b0;
+      write_waiting <= 1'b0;
+      build_waiting <= 1'b0;
     end else begin
       if (job_valid && job_ready) begin
         job_open <= 1'b1;
       end else if (res_valid && res_ready) begin
         job_open <= 1'b0;
       end
+      if (job_valid && job_ready) begin
+        stopped <= 1'b0;
+      end else if (stop_seen || wdog_pulse) begin
+        stopped <= 1'b1;
+      end
+      read_waiting  <= pay_rd_req_valid && !pay_rd_req_ready;
+      write_waiting <= out_wr_req_valid && !out_wr_req_ready;
+      build_waiting <= uci_cc_req_valid && !uci_cc_req_ready;
       if (pay_rd_req_valid && pay_rd_req_ready) begin
         read_open <= 1'b1;
       end else if (pay_rd_rsp_valid && pay_rd_rsp_ready && pay_rd_rsp_last) begin
@@ -183,6 +218,19 @@ module tmg_uci_enc_chk (
   assert property (out_wr_rsp_valid |-> (writes_open != '0));
 
   // ===========================================================================
+  // Stop of a job
+  // ===========================================================================
+  // From the cycle after an abort, expiry or error no new request is offered.
+  // The watchdog pulse leaves one cycle after its expiry, so it counts at once.
+  a_nothing_after_stop :
+  assert property ((stopped || wdog_pulse) |-> !read_new && !write_new && !build_new);
+
+  // A burst that waits for the DMA or owes beats takes them from the FIFO
+  // head, so no beat is discarded before it is sent
+  a_no_discard_while_owed :
+  assert property (fifo_valid && fifo_discard |-> !out_wr_req_valid && (beats_owed == '0));
+
+  // ===========================================================================
   // Code construction request
   // ===========================================================================
   a_build_held :
@@ -203,6 +251,6 @@ module tmg_uci_enc_chk (
       && !pay_rd_rsp_ready);
 
   // Unused
-  wire unused_chk = &{1'b0, abort_np, out_wr_dat_data};
+  wire unused_chk = &{1'b0, out_wr_dat_data, pay_rd_rsp_err[0], out_wr_rsp_err[0]};
 
 endmodule

@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 
 from tb.defs import D
 from tmg_model import uci as model
-from uci_env import RESP_DECERR, RESP_OKAY, RESP_SLVERR, UciBench, UciJob
+from uci_env import RESP_DECERR, RESP_OKAY, RESP_SLVERR, WRITE_STATUS, UciBench, UciJob
 
 PAYLOAD_BASE = 0x12_3450_0000
 OUTPUT_BASE = 0x0A_0000_0000
@@ -364,3 +364,160 @@ async def test_largest_job_cycles(dut):
         assert cycles <= bound, f"{cycles} cycles for E = {shape[1]}, bound {bound}"
         # The watchdog's reset value must cover the longest legal job
         assert cycles < WDOG_UCI_RESET, f"{cycles} cycles, past the watchdog reset value"
+
+
+# ===========================================================================
+# Stop against waiting requests
+# ===========================================================================
+STOP_SHAPE = (1000, 8000, 10)
+STOP_BURSTS = 8
+REQUEST_HOLD = 4
+STOP_READ_LATENCY = (6, 6)
+STOP_WRITE_LATENCY = (12, 12)
+STOP_RESULT_LIMIT = 5000
+
+
+class StopSweep:
+    """Jobs of A = 1,000, E = 8,000, N = 1,024 (63 output beats in eight bursts)
+    stopped at swept cycles, each followed by a normal job. Every request waits
+    REQUEST_HOLD cycles for the DMA. A probe job gives the stop-free timing, so
+    a trial can tell which requests its stop met."""
+
+    def __init__(self, dut, bench, factory):
+        self.dut = dut
+        self.bench = bench
+        self.factory = factory
+        self.met = set()
+        self.read_offer = 0
+        self.read_end = 0
+        self.write_offers = []
+        self.write_ends = []
+
+    async def probe(self):
+        bench = self.bench
+        job = self.factory.job(*STOP_SHAPE, offset=0)
+        reads, writes = len(bench.read_offers), len(bench.write_offers)
+        await run_jobs(bench, [job])
+        read_offers = [cycle - job.accepted for cycle in bench.read_offers[reads:]]
+        assert len(read_offers) == 1, f"probe: {len(read_offers)} payload reads"
+        self.read_offer = read_offers[0]
+        self.read_end = bench.read_ends[-1] - job.accepted
+        self.write_offers = [cycle - job.accepted for cycle in bench.write_offers[writes:]]
+        self.write_ends = [request.end_cycle - job.accepted for request in bench.writes_of(job)]
+        assert len(self.write_offers) == STOP_BURSTS, f"probe: {len(self.write_offers)} bursts"
+        self.dut._log.info("probe: read offered at +%d, done at +%d, bursts offered at %s",
+                           self.read_offer, self.read_end, self.write_offers)
+
+    async def trial(self, kind, point, write_err=RESP_SLVERR):
+        """One stopped job. kind is abort (abort_np from `point` cycles after
+        acceptance), watchdog (limit `point`) or write_error (burst 1 answered
+        with write_err `point` cycles after its last beat)."""
+        bench = self.bench
+        dut = self.dut
+        if kind == "write_error":
+            job = self.factory.job(*STOP_SHAPE, offset=0, write_err=write_err)
+            job.error_burst = 1
+            bench.write_latency = (point, point)
+            status = WRITE_STATUS[write_err]
+        else:
+            job = self.factory.job(*STOP_SHAPE, offset=0)
+            if kind == "abort":
+                job.abort_after = point
+                status = D.ST_ABORTED
+            else:
+                bench.wdog_limit = point
+                status = D.ST_ERR_WATCHDOG
+        reads, writes = len(bench.read_offers), len(bench.write_offers)
+        pulses = len(bench.wdog_pulses)
+        bench.submit(job)
+        for _ in range(STOP_RESULT_LIMIT):
+            if job.result is not None:
+                break
+            await RisingEdge(dut.clk)
+        assert job.result is not None, (
+            f"{kind} at {point}: no result within {STOP_RESULT_LIMIT} cycles")
+        bench.abort_at = None
+        bench.wdog_limit = WDOG_UCI_RESET
+        bench.write_latency = STOP_WRITE_LATENCY
+        await bench.run_until_idle()
+        bench.check(job, statuses=[status])
+
+        # Last cycle, from acceptance, in which a new request may be offered
+        if kind == "abort":
+            last = point
+        elif kind == "watchdog":
+            assert len(bench.wdog_pulses) == pulses + 1, f"watchdog at {point}: no single pulse"
+            last = bench.wdog_pulses[-1] - 1 - job.accepted
+        else:
+            last = bench.writes_of(job)[job.error_burst].response_cycle - job.accepted
+        read_offers = [cycle - job.accepted for cycle in bench.read_offers[reads:]]
+        write_offers = [cycle - job.accepted for cycle in bench.write_offers[writes:]]
+        late = [offer for offer in read_offers + write_offers if offer > last]
+        assert not late, f"{kind} at {point}: requests offered at {late}, stop at +{last}"
+        assert read_offers == [self.read_offer] * (self.read_offer <= last), (
+            f"{kind} at {point}: read offers {read_offers} differ from the probe")
+        assert write_offers == [offer for offer in self.write_offers if offer <= last], (
+            f"{kind} at {point}: write offers {write_offers} differ from the probe")
+
+        # What the stop met, from the probe's timing
+        met = set()
+        requests = [("read", self.read_offer, self.read_end)]
+        requests += [("write", offer, end) for offer, end in zip(self.write_offers,
+                                                                self.write_ends)]
+        for side, offer, end in requests:
+            if offer == last + 1:
+                met.add(f"{kind} meets {side} raise")
+            elif offer <= last < offer + REQUEST_HOLD:
+                met.add(f"{kind} meets {side} waiting")
+            elif offer + REQUEST_HOLD <= last < end:
+                met.add(f"{kind} meets {side} owing")
+        self.met |= met
+        dut._log.info("%s at %d: stop at +%d, %s, %s", kind, point, last,
+                      f"{job.result_cycle - job.accepted} cycles to the result",
+                      ", ".join(sorted(met)) or "no request met")
+        await run_jobs(bench, [self.factory.random_job()])
+
+
+@cocotb.test()
+async def test_stop_meets_write_request(dut):
+    """Abort, watchdog expiry and write error in the cycle that raises an output
+    burst request, while it waits for the DMA and while it owes beats."""
+    bench = await bench_for(dut, 16, read_latency=STOP_READ_LATENCY,
+                            write_latency=STOP_WRITE_LATENCY)
+    bench.read_hold = REQUEST_HOLD
+    bench.write_hold = REQUEST_HOLD
+    bench.wdog_limit = WDOG_UCI_RESET
+    sweep = StopSweep(dut, bench, Factory(random.Random(16)))
+    await sweep.probe()
+    window = range(-4, REQUEST_HOLD + 3)
+    for burst in (1, STOP_BURSTS - 1):
+        for shift in window:
+            await sweep.trial("abort", sweep.write_offers[burst] + shift)
+    for shift in range(-14, REQUEST_HOLD + 3):
+        await sweep.trial("watchdog", sweep.write_offers[1] + shift)
+    for number, shift in enumerate(window):
+        latency = sweep.write_offers[2] + shift - sweep.write_ends[1]
+        await sweep.trial("write_error", latency, (RESP_SLVERR, RESP_DECERR)[number % 2])
+    for kind in ("abort", "watchdog", "write_error"):
+        for case in ("raise", "waiting", "owing"):
+            assert f"{kind} meets write {case}" in sweep.met, f"no {kind} met a write {case}"
+
+
+@cocotb.test()
+async def test_stop_meets_read_request(dut):
+    """Abort and watchdog expiry in the cycle that raises the payload read, while
+    it waits for the DMA and while its beats arrive."""
+    bench = await bench_for(dut, 17, read_latency=STOP_READ_LATENCY,
+                            write_latency=STOP_WRITE_LATENCY)
+    bench.read_hold = REQUEST_HOLD
+    bench.write_hold = REQUEST_HOLD
+    bench.wdog_limit = WDOG_UCI_RESET
+    sweep = StopSweep(dut, bench, Factory(random.Random(17)))
+    await sweep.probe()
+    for point in range(1, sweep.read_end + 3):
+        await sweep.trial("abort", point)
+    for limit in range(0, sweep.read_end + 2):
+        await sweep.trial("watchdog", limit)
+    for kind in ("abort", "watchdog"):
+        for case in ("raise", "waiting", "owing"):
+            assert f"{kind} meets read {case}" in sweep.met, f"no {kind} met the read {case}"

@@ -47,6 +47,8 @@ class UciJob:
     index: int = 0
     read_err: int = RESP_OKAY
     write_err: int = RESP_OKAY
+    error_burst: int = -1
+    abort_after: int = None
     accepted: int = -1
     result: dict = None
     result_cycle: int = -1
@@ -94,6 +96,7 @@ class WriteRequest:
     cycle: int
     data: list = field(default_factory=list)
     response_cycle: int = -1
+    end_cycle: int = -1
     err: int = RESP_OKAY
     abandoned: bool = False
 
@@ -131,7 +134,15 @@ class UciBench:
         self.memory = {}
         self.wdog_pulses = []
         self.abort = 0
+        self.abort_at = None
         self.wdog_limit = 0xFFFFF
+        self.read_hold = 0
+        self.write_hold = 0
+        self.read_age = 0
+        self.write_age = 0
+        self.read_offers = []
+        self.write_offers = []
+        self.read_ends = []
         self.busy_seen = 0
         self.reset_cycles = 0
         self.decode_rate = 0.0
@@ -197,12 +208,15 @@ class UciBench:
                 self.reset_cycles += 1
                 self.beats.clear()
                 self.responses.clear()
+                self.read_age = 0
+                self.write_age = 0
             else:
                 self.reset_cycles = 0
                 self._sample()
 
             # Inputs for the next cycle
-            dut.abort_np.value = self.abort
+            scheduled = self.abort_at is not None and self.cycle + 1 >= self.abort_at
+            dut.abort_np.value = int(self.abort or scheduled)
             dut.wdog_limit.value = self.wdog_limit
             if self.current is None and self.jobs and not self.in_reset:
                 self.current = self.jobs.popleft()
@@ -216,8 +230,14 @@ class UciBench:
                 self.decode_request = self._random_decode()
             self._drive_decode(self.decode_request)
             dut.res_ready.value = int(rng.random() >= self.result_stall)
-            dut.pay_rd_req_ready.value = int(rng.random() >= self.read_stall)
-            dut.out_wr_req_ready.value = int(rng.random() >= self.write_stall)
+            if self.read_hold:
+                dut.pay_rd_req_ready.value = int(self.read_age >= self.read_hold)
+            else:
+                dut.pay_rd_req_ready.value = int(rng.random() >= self.read_stall)
+            if self.write_hold:
+                dut.out_wr_req_ready.value = int(self.write_age >= self.write_hold)
+            else:
+                dut.out_wr_req_ready.value = int(rng.random() >= self.write_stall)
             dut.out_wr_dat_ready.value = int(rng.random() >= self.data_stall)
 
             ready_beat = self.beats and self.beats[0][0] <= self.cycle
@@ -233,12 +253,13 @@ class UciBench:
                 dut.pay_rd_rsp_last.value = rng.getrandbits(1)
                 dut.pay_rd_rsp_err.value = rng.getrandbits(2)
 
-            # The write response has no ready: one cycle per request
+            # The write response has no ready: one cycle per request, seen in
+            # the next cycle
             if self.responses and self.responses[0][0] <= self.cycle:
                 _, request = self.responses.popleft()
                 dut.out_wr_rsp_valid.value = 1
                 dut.out_wr_rsp_err.value = request.err
-                request.response_cycle = self.cycle
+                request.response_cycle = self.cycle + 1
             else:
                 dut.out_wr_rsp_valid.value = 0
                 dut.out_wr_rsp_err.value = rng.getrandbits(2)
@@ -281,17 +302,32 @@ class UciBench:
         # Job stream
         if self.current is not None and int(dut.job_valid.value) and int(dut.job_ready.value):
             self.current.accepted = self.cycle
+            if self.current.abort_after is not None:
+                self.abort_at = self.cycle + self.current.abort_after
             self.active.append(self.current)
             self.current = None
 
+        # Request offers, and the cycles each one has waited so far
+        read_valid = int(dut.pay_rd_req_valid.value)
+        read_ready = int(dut.pay_rd_req_ready.value)
+        write_valid = int(dut.out_wr_req_valid.value)
+        write_ready = int(dut.out_wr_req_ready.value)
+        if read_valid and not self.read_age:
+            self.read_offers.append(self.cycle)
+        if write_valid and not self.write_age:
+            self.write_offers.append(self.cycle)
+        self.read_age = self.read_age + 1 if read_valid and not read_ready else 0
+        self.write_age = self.write_age + 1 if write_valid and not write_ready else 0
+
         # Payload reads
-        if int(dut.pay_rd_req_valid.value) and int(dut.pay_rd_req_ready.value):
+        if read_valid and read_ready:
             self._accept_read(int(dut.pay_rd_req_addr.value), int(dut.pay_rd_req_bytes.value))
         if int(dut.pay_rd_rsp_valid.value) and int(dut.pay_rd_rsp_ready.value):
-            self.beats.popleft()
+            if self.beats.popleft()[2]:
+                self.read_ends.append(self.cycle)
 
         # Output writes
-        if int(dut.out_wr_req_valid.value) and int(dut.out_wr_req_ready.value):
+        if write_valid and write_ready:
             addr = int(dut.out_wr_req_addr.value)
             beats = int(dut.out_wr_req_beats.value)
             assert addr % BEAT_BYTES == 0, f"cycle {self.cycle}: write at {addr:#x} not aligned"
@@ -333,12 +369,15 @@ class UciBench:
         return None
 
     def _write_error(self, addr, beats):
+        """The job's write error, on every burst or on burst error_burst alone."""
         for job in self.active:
             start = job.out_addr
             stop = start + job.plan.out_beats * BEAT_BYTES
             if start <= addr < stop:
                 assert addr + beats * BEAT_BYTES <= stop, (
                     f"{job}: write of {beats} beats at {addr:#x} passes the buffer end {stop:#x}")
+                if job.error_burst >= 0 and len(self.writes_of(job)) != job.error_burst:
+                    return RESP_OKAY
                 return job.write_err
         raise AssertionError(f"cycle {self.cycle}: write at {addr:#x} outside every output buffer")
 
@@ -357,6 +396,7 @@ class UciBench:
             if (strobes >> byte) & 1:
                 self.memory[address + byte] = (data >> (8 * byte)) & 0xFF
         if expected_last:
+            request.end_cycle = self.cycle
             self.open_write = None
             delay = self.rng.randint(*self.write_latency)
             start = max(self.cycle, self.responses[-1][0] if self.responses else 0)
