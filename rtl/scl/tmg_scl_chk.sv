@@ -235,10 +235,12 @@ module tmg_scl_chk #(
     end
   end
 
+  // A reset counts as a job start, because the list comes out of it with
+  // path 0 alive whatever the marks sampled at the reset edge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_q <= 1'b0;
-      start_q <= 1'b0;
+      start_q <= 1'b1;
       sort_q  <= 1'b0;
     end else begin
       check_q <= leaf_done && !start;

@@ -5,11 +5,13 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from scl_env import SclBench, check_job, random_dci_job
-from unit_harness import Watchdog
+from scl_env import SclBench, check_job, ends_dead, find_jobs, noise_job, random_dci_job
+from unit_harness import Watchdog, to_int
 
 CYCLES_PER_JOB = 4000
 STATE_LOAD = 1
+NOISE_K = 64
+NOISE_E = 108
 
 
 async def reset_one_cycle(dut, bench):
@@ -62,3 +64,32 @@ async def test_reset_at_load_end(dut):
                 failures += 1
     watchdog.stop()
     assert failures == 0, f"{failures} of 4 jobs after a reset differ from the model"
+
+
+@cocotb.test()
+async def test_reset_after_paths_died(dut):
+    """Noise candidates that end with every path dead, each followed by a
+    one-cycle reset of the idle engine and a job decoded as the model says."""
+    rng = np.random.default_rng(69)
+    bench = SclBench(dut, rng)
+    await bench.start()
+    watchdog = Watchdog(dut, CYCLES_PER_JOB * 8)
+    jobs = find_jobs(lambda r: noise_job(r, NOISE_K, NOISE_E, 8, name="noise L=8"),
+                     lambda job: job.expected.early_stop and ends_dead(job), 3, 900)
+    failures = 0
+    for job in jobs:
+        await bench.run(job)
+        if check_job(job, dut._log):
+            failures += 1
+
+        # The dead marks stay in the list until the next start
+        await FallingEdge(dut.clk)
+        assert to_int(dut.u_list.slot_dead) != 0, f"{job.name}: no dead mark before the reset"
+        assert await reset_one_cycle(dut, bench), "a port offered or accepted a transfer in reset"
+
+        follow = random_dci_job(rng, 8, name=f"after {job.name}")
+        await bench.run(follow)
+        if check_job(follow, dut._log):
+            failures += 1
+    watchdog.stop()
+    assert failures == 0, f"{failures} of {2 * len(jobs)} jobs differ from the model"
