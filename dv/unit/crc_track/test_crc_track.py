@@ -127,7 +127,8 @@ class TrackBench:
         self.counts["checked_kills"] += len(slots)
 
     # Job start
-    async def start_job(self, scrambled, rnti_count, constant=None):
+    async def start_job(self, scrambled, rnti_count, constant=None, fold=False):
+        """Starts a job; with fold, a leaf fold of random contents meets the start."""
         dut = self.dut
         rng = self.rng
         if constant is None:
@@ -137,14 +138,24 @@ class TrackBench:
         self.model.start(constant, scrambled, self.job_rnti[:rnti_count] if scrambled else [])
         self.live = {0}
         self.target = [rng.randrange(rnti_count) if scrambled else 0 for _ in range(PATHS)]
+        if fold:
+            self.noise(force=True)
+            dut.fin_valid.value = 1
+            dut.fin_count.value = rng.randint(0, FAST)
         dut.start.value = 1
         dut.start_constant.value = constant
         dut.start_scrambled.value = int(scrambled)
         dut.start_rnti_count.value = rnti_count
         self.active = True
         await self.tick()
-        got = self.read_accumulator(0)
-        assert got == constant, f"accumulator after start {got:06x}, expected {constant:06x}"
+        mask = ((1 << rnti_count) - 1) if scrambled else 1
+        word = to_int(dut.alive)
+        for path in range(PATHS if fold else 1):
+            got = self.read_accumulator(path)
+            assert got == constant, (
+                f"slot {path}: accumulator after start {got:06x}, expected {constant:06x}")
+            got = (word >> (path * RNTIS)) & ((1 << RNTIS) - 1)
+            assert got == mask, f"slot {path}: alive after start {got:04b}, expected {mask:04b}"
 
     # Leaf strobe
     def port_entry(self, entry):
@@ -427,5 +438,29 @@ async def test_reset_mid_job(dut):
                 break
             await bench.idle(rng.randint(0, 2))
         await bench.idle(2)
+
+    watchdog.stop()
+
+
+@cocotb.test()
+async def test_fold_meets_start(dut):
+    """A leaf fold in the cycle of a job start, as when the list engine of an
+    ended job runs on into the next start: the fold gets no check, every slot
+    takes the start's state, and the new job's leaves follow the model."""
+    rng = seeded_random("test_fold_meets_start")
+    bench = TrackBench(dut, rng)
+    await bench.begin()
+    watchdog = Watchdog(dut, 40_000)
+
+    for trial in range(80):
+        bench.hold_rate = rng.choice((0.0, 0.5))
+        await bench.start_job(rng.random() < 0.6, rng.randint(1, RNTIS), fold=trial > 0)
+        # A fold never follows another at once, the dropped one included
+        await bench.idle(rng.randint(1, 3))
+        for _ in range(rng.randint(1, 12)):
+            await bench.random_leaf(rng.choice(LIST_SIZES), 0.3, rng.choice((0.0, 0.05, 0.3)), 0.2)
+            if not bench.active:
+                break
+            await bench.idle(rng.randint(0, 2))
 
     watchdog.stop()
