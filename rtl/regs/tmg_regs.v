@@ -27,6 +27,9 @@ module tmg_regs (
     cq_ci,
     hp_enable,
     np_enable,
+    hp_run,
+    np_run,
+    hp_setup_ahead,
     hp_abort_pulse,
     np_abort_pulse,
     hp_setup_pulse,
@@ -103,6 +106,9 @@ module tmg_regs (
   output wire [RING_IDX_W-1:0] cq_ci;
   output wire hp_enable;
   output wire np_enable;
+  output wire hp_run;
+  output wire np_run;
+  output wire hp_setup_ahead;
   output wire hp_abort_pulse;
   output wire np_abort_pulse;
   output wire hp_setup_pulse;
@@ -446,6 +452,21 @@ module tmg_regs (
     end
   end
 
+  // A high-priority set-up that will take effect, flagged in its access
+  // phase, so the scan that it ends stops handing reads to the bus a cycle
+  // before the pulse.
+  reg hp_setup_ahead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hp_setup_ahead_reg <= 1'b0;
+    end else begin
+      hp_setup_ahead_reg <= s_apb_psel && !s_apb_penable && s_apb_pwrite && strobe_any &&
+          hp_setup_hit && !access_error;
+    end
+  end
+
+  assign hp_setup_ahead = hp_setup_ahead_reg;
   assign hp_setup_pulse = setup_reg[0];
   assign np_setup_pulse = setup_reg[1];
   assign cq_setup_pulse = setup_reg[2];
@@ -478,6 +499,27 @@ module tmg_regs (
 
     // A new event wins over a clear of the same bit
     irq_status_next = (irq_status_reg & ~irq_clear) | event_pulse;
+  end
+
+  // Ring run state
+  // The enable as the descriptor reads see it. It falls in the access phase
+  // of a CTRL write that clears the enable or sets the abort, decoded in
+  // the setup phase, so no read is handed to the bus in the cycle whose end
+  // makes the stop take effect.
+  reg  [1:0] run_reg;
+  wire [1:0] stop_decode;
+
+  assign stop_decode[0] = s_apb_psel && !s_apb_penable && s_apb_pwrite && hit_ctrl &&
+      ((s_apb_pstrb[0] && !s_apb_pwdata[CTRL_HP_EN_BIT]) || write_data[CTRL_HP_ABORT_BIT]);
+  assign stop_decode[1] = s_apb_psel && !s_apb_penable && s_apb_pwrite && hit_ctrl &&
+      ((s_apb_pstrb[0] && !s_apb_pwdata[CTRL_NP_EN_BIT]) || write_data[CTRL_NP_ABORT_BIT]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 2'b00;
+    end else begin
+      run_reg <= enable_next & ~stop_decode;
+    end
   end
 
   always @(posedge clk) begin
@@ -791,6 +833,8 @@ module tmg_regs (
   assign cq_ci         = cq_ci_reg;
   assign hp_enable     = enable_reg[0];
   assign np_enable     = enable_reg[1];
+  assign hp_run        = run_reg[0];
+  assign np_run        = run_reg[1];
 
   assign bp_shift      = bp_shift_reg;
   assign bp_stable     = bp_stable_reg;
