@@ -16,6 +16,8 @@ module tmg_dma_chk #(
     input wire [             3:0] rd_req_ready,
     input wire [4*ADDR_WIDTH-1:0] rd_req_addr,
     input wire [        4*14-1:0] rd_req_bytes,
+    input wire [             3:0] rd_stop,
+    input wire [           4*2-1:0] rd_withdrawn,
     input wire [             3:0] rd_rsp_valid,
     input wire [             3:0] rd_rsp_ready,
     input wire [       4*128-1:0] rd_rsp_data,
@@ -82,6 +84,9 @@ module tmg_dma_chk #(
 
   localparam integer READS_MAX = 8;
   localparam integer QUEUE_DEPTH = 32;
+
+  // Clients whose requests a stop withdraws: the two descriptor clients
+  localparam [3:0] STOP_CLIENTS = 4'b0101;
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -286,6 +291,8 @@ module tmg_dma_chk #(
       wire [ADDR_WIDTH-1:0] req_addr = rd_req_addr[client*ADDR_WIDTH+:ADDR_WIDTH];
       wire [13:0] req_bytes = rd_req_bytes[client*14+:14];
       wire req_fire = rd_req_valid[client] && rd_req_ready[client];
+      wire stop = rd_stop[client] && STOP_CLIENTS[client];
+      wire [1:0] withdrawn = rd_withdrawn[client*2+:2];
       wire rsp_fire = rd_rsp_valid[client] && rd_rsp_ready[client];
       wire [130:0] rsp_payload = {
         rd_rsp_data[client*128+:128], rd_rsp_last[client], rd_rsp_err[client*2+:2]
@@ -301,10 +308,11 @@ module tmg_dma_chk #(
           tail_reg <= 0;
           beat_reg <= 0;
         end else begin
+          // Withdrawn requests are the newest and leave from the tail
           if (req_fire) begin
-            beats_queue[tail_reg%QUEUE_DEPTH] <= (req_bytes + 14'd15) >> 4;
-            tail_reg <= tail_reg + 1;
+            beats_queue[(tail_reg-withdrawn)%QUEUE_DEPTH] <= (req_bytes + 14'd15) >> 4;
           end
+          tail_reg <= tail_reg + (req_fire ? 1 : 0) - withdrawn;
           if (rsp_fire) begin
             if (rd_rsp_last[client]) begin
               head_reg <= head_reg + 1;
@@ -324,11 +332,18 @@ module tmg_dma_chk #(
         req_payload_reg <= {req_addr, req_bytes};
       end
 
+      // A stop lets the requester take back a request that waits
       a_req_held :
-      assert property (@(posedge clk) req_stall_reg |-> rd_req_valid[client]);
+      assert property (@(posedge clk) req_stall_reg && !stop |-> rd_req_valid[client]);
       a_req_stable :
       assert property (@(posedge clk)
-          req_stall_reg |-> ({req_addr, req_bytes} == req_payload_reg));
+          req_stall_reg && !stop |-> ({req_addr, req_bytes} == req_payload_reg));
+      a_req_refused_in_stop :
+      assert property (@(posedge clk) stop |-> !rd_req_ready[client]);
+      a_withdraw_after_stop :
+      assert property (@(posedge clk)
+          rst_n && withdrawn != 2'd0 |-> $past(stop) && withdrawn <= 2'd2 &&
+          (tail_reg - head_reg) >= withdrawn);
       a_req_bytes :
       assert property (@(posedge clk)
           rd_req_valid[client] |-> (req_bytes != 14'd0));

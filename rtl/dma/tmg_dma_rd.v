@@ -14,6 +14,8 @@ module tmg_dma_rd #(
     output wire [             3:0] rd_req_ready,
     input  wire [4*ADDR_WIDTH-1:0] rd_req_addr,
     input  wire [        4*14-1:0] rd_req_bytes,
+    input  wire [             3:0] rd_stop,
+    output wire [         4*2-1:0] rd_withdrawn,
     output wire [             3:0] rd_rsp_valid,
     input  wire [             3:0] rd_rsp_ready,
     output wire [       4*128-1:0] rd_rsp_data,
@@ -57,6 +59,10 @@ module tmg_dma_rd #(
   localparam [4*32-1:0] REGION_BASES = {32'd112, 32'd96, 32'd0, 32'd64};
   localparam [4*32-1:0] REGION_LOG2S = {32'd4, 32'd4, 32'd6, 32'd5};
 
+  // Clients whose requests can be withdrawn
+  localparam [3:0] STOP_CLIENTS = (4'b0001 << RD_CLIENT_HP_DESC) |
+      (4'b0001 << RD_CLIENT_NP_DESC);
+
   // ===========================================================================
   // Clients
   // ===========================================================================
@@ -97,6 +103,8 @@ module tmg_dma_rd #(
           .req_ready   (rd_req_ready[client]),
           .req_addr    (rd_req_addr[client*ADDR_WIDTH+:ADDR_WIDTH]),
           .req_bytes   (rd_req_bytes[client*BYTES_W+:BYTES_W]),
+          .stop        (rd_stop[client] && STOP_CLIENTS[client]),
+          .withdrawn   (rd_withdrawn[client*2+:2]),
           .burst_valid (burst_valid[client]),
           .burst_grant (burst_grant[client]),
           .burst_addr  (burst_addr[client*BEAT_ADDR_W+:BEAT_ADDR_W]),
@@ -151,7 +159,11 @@ module tmg_dma_rd #(
     end
   end
 
-  assign ar_issue = ar_any && ar_slice_ready && tag_s_ready;
+  // A burst that can be withdrawn is granted only into an empty AR register,
+  // so it is offered in the next cycle and never waits unoffered in the
+  // slice, where it could not be taken back.
+  assign ar_issue = ar_any && ar_slice_ready && tag_s_ready &&
+      (!STOP_CLIENTS[ar_client] || !m_axi_arvalid);
   assign burst_grant = {4{ar_issue}} & (4'b0001 << ar_client);
   assign grant_addr = burst_addr[ar_client*BEAT_ADDR_W+:BEAT_ADDR_W];
   assign grant_len_m1 = burst_len_m1[ar_client*4+:4];

@@ -20,6 +20,10 @@ module tmg_dma_rd_client #(
     input  wire [ADDR_WIDTH-1:0] req_addr,
     input  wire [          13:0] req_bytes,
 
+    // Withdrawal of requests not yet offered on AR
+    input  wire                  stop,
+    output wire [           1:0] withdrawn,
+
     // Burst offer to the read arbiter
     output wire                  burst_valid,
     input  wire                  burst_grant,
@@ -82,11 +86,10 @@ module tmg_dma_rd_client #(
   wire                  start;
   wire                  hold_valid_next;
   wire                  split_load_ready;
-  wire                  info_s_ready;
 
-  assign accept = req_valid && req_ready_reg;
-  assign start = hold_valid_reg && split_load_ready && info_s_ready;
-  assign hold_valid_next = accept || (hold_valid_reg && !start);
+  assign accept = req_valid && req_ready_reg && !stop;
+  assign start = hold_valid_reg && split_load_ready && !stop;
+  assign hold_valid_next = accept || (hold_valid_reg && !start && !stop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -110,7 +113,7 @@ module tmg_dma_rd_client #(
     end
   end
 
-  assign req_ready = req_ready_reg;
+  assign req_ready = req_ready_reg && !stop;
 
   // ===========================================================================
   // Request geometry
@@ -133,14 +136,26 @@ module tmg_dma_rd_client #(
   // ===========================================================================
   // Burst splitter and buffer credits
   // ===========================================================================
+  // The drain side learns of a request with its first burst grant, so a
+  // request withdrawn before that leaves nothing behind.
   reg  [CREDIT_W-1:0] credit_reg;
   reg  [CREDIT_W-1:0] credit_next;
+  reg                 first_reg;
+  reg  [  INFO_W-1:0] info_pending_reg;
+  reg  [         1:0] withdrawn_reg;
   wire                split_valid;
   wire [         4:0] split_len;
   wire                split_last_unused;
   wire                split_active;
+  wire                split_drop;
+  wire                hold_drop;
   wire                enough_room;
   wire                release_slot;
+  wire                info_s_ready;
+  wire                info_push;
+
+  assign hold_drop  = stop && hold_valid_reg;
+  assign split_drop = stop && split_active && first_reg;
 
   tmg_dma_split #(
       .BEAT_ADDR_W(BEAT_ADDR_W),
@@ -148,10 +163,11 @@ module tmg_dma_rd_client #(
   ) u_split (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_valid  (hold_valid_reg && info_s_ready),
+      .load_valid  (hold_valid_reg && !stop),
       .load_ready  (split_load_ready),
       .load_addr   (hold_addr_reg[ADDR_WIDTH-1:4]),
       .load_beats  (axi_beats),
+      .drop        (split_drop),
       .burst_valid (split_valid),
       .burst_ready (burst_grant),
       .burst_addr  (burst_addr),
@@ -163,8 +179,9 @@ module tmg_dma_rd_client #(
 
   // A burst is offered only when its whole length fits in the region.
   assign enough_room  = (credit_reg >= {{(CREDIT_W - 5) {1'b0}}, split_len});
-  assign burst_valid  = split_valid && enough_room;
+  assign burst_valid  = split_valid && enough_room && (!first_reg || info_s_ready) && !stop;
   assign release_slot = op_grant && op_read;
+  assign info_push    = burst_grant && first_reg;
 
   always @(*) begin
     credit_next = credit_reg;
@@ -178,11 +195,27 @@ module tmg_dma_rd_client #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg <= CREDIT_FULL;
+      credit_reg    <= CREDIT_FULL;
+      first_reg     <= 1'b0;
+      withdrawn_reg <= 2'd0;
     end else begin
-      credit_reg <= credit_next;
+      credit_reg    <= credit_next;
+      withdrawn_reg <= {1'b0, hold_drop} + {1'b0, split_drop};
+      if (start) begin
+        first_reg <= 1'b1;
+      end else if (burst_grant || split_drop) begin
+        first_reg <= 1'b0;
+      end
     end
   end
+
+  always @(posedge clk) begin
+    if (start) begin
+      info_pending_reg <= {axi_beats, hold_offset, hold_last_byte, hold_flush};
+    end
+  end
+
+  assign withdrawn = withdrawn_reg;
 
   // ===========================================================================
   // Request queue for the drain side
@@ -204,9 +237,9 @@ module tmg_dma_rd_client #(
   ) u_info (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(hold_valid_reg && split_load_ready),
+      .s_valid(info_push),
       .s_ready(info_s_ready),
-      .s_data ({axi_beats, hold_offset, hold_last_byte, hold_flush}),
+      .s_data (info_pending_reg),
       .m_valid(info_m_valid),
       .m_ready(info_m_ready),
       .m_data (info_m_data),

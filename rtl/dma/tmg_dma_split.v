@@ -13,6 +13,7 @@ module tmg_dma_split #(
     output wire                   load_ready,
     input  wire [BEAT_ADDR_W-1:0] load_addr,
     input  wire [    BEATS_W-1:0] load_beats,
+    input  wire                   drop,
     output wire                   burst_valid,
     input  wire                   burst_ready,
     output wire [BEAT_ADDR_W-1:0] burst_addr,
@@ -73,7 +74,10 @@ module tmg_dma_split #(
     step_remain_next = step_remain_reg;
     len_m1_next = len_m1_reg;
     last_next   = last_reg;
-    if (load) begin
+    if (drop) begin
+      active_next = 1'b0;
+      sized_next  = 1'b0;
+    end else if (load) begin
       active_next = 1'b1;
       sized_next  = 1'b0;
       addr_next   = load_addr;

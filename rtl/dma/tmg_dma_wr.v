@@ -85,6 +85,7 @@ module tmg_dma_wr #(
           .load_ready  (wr_req_ready[client]),
           .load_addr   (wr_req_addr[client*ADDR_WIDTH+4+:BEAT_ADDR_W]),
           .load_beats  (wr_req_beats[client*REQ_BEATS_W+:REQ_BEATS_W]),
+          .drop        (1'b0),
           .burst_valid (burst_valid[client]),
           .burst_ready (burst_grant[client]),
           .burst_addr  (burst_addr[client*BEAT_ADDR_W+:BEAT_ADDR_W]),

@@ -561,9 +561,9 @@ class DmaEnv:
 
     def clear_client_ports(self):
         dut = self.dut
-        for name in ("rd_req_valid", "rd_req_addr", "rd_req_bytes", "rd_rsp_ready", "wr_req_valid",
-                     "wr_req_addr", "wr_req_beats", "wr_dat_valid", "wr_dat_data", "wr_dat_strb",
-                     "wr_dat_last"):
+        for name in ("rd_req_valid", "rd_req_addr", "rd_req_bytes", "rd_stop", "rd_rsp_ready",
+                     "wr_req_valid", "wr_req_addr", "wr_req_beats", "wr_dat_valid", "wr_dat_data",
+                     "wr_dat_strb", "wr_dat_last"):
             getattr(dut, name).value = 0
 
     async def cycles(self, count):
