@@ -17,6 +17,9 @@ module tmg_cmd (
     cq_ci,
     hp_enable,
     np_enable,
+    hp_run,
+    np_run,
+    hp_setup_ahead,
     hp_abort_pulse,
     np_abort_pulse,
     hp_setup_pulse,
@@ -39,6 +42,8 @@ module tmg_cmd (
     desc_rd_req_ready,
     desc_rd_req_addr,
     desc_rd_req_bytes,
+    desc_rd_stop,
+    desc_rd_withdrawn,
     desc_rd_rsp_valid,
     desc_rd_rsp_ready,
     desc_rd_rsp_data,
@@ -126,6 +131,9 @@ module tmg_cmd (
   input wire [RING_IDX_W-1:0] cq_ci;
   input wire hp_enable;
   input wire np_enable;
+  input wire hp_run;
+  input wire np_run;
+  input wire hp_setup_ahead;
   input wire hp_abort_pulse;
   input wire np_abort_pulse;
   input wire hp_setup_pulse;
@@ -152,6 +160,8 @@ module tmg_cmd (
   input wire [1:0] desc_rd_req_ready;
   output wire [2*ADDR_W-1:0] desc_rd_req_addr;
   output wire [2*BYTES_W-1:0] desc_rd_req_bytes;
+  output wire [1:0] desc_rd_stop;
+  input wire [3:0] desc_rd_withdrawn;
   input wire [1:0] desc_rd_rsp_valid;
   output wire [1:0] desc_rd_rsp_ready;
   input wire [2*AXI_DATA_W-1:0] desc_rd_rsp_data;
@@ -201,7 +211,8 @@ module tmg_cmd (
   // ===========================================================================
   // A ring drains once its reorder buffer is empty, which covers reads in
   // flight, descriptors in the checks, jobs at the scheduler and the record
-  // being written. The high-priority ring also waits for scan reads.
+  // being written. The high-priority ring also waits for scan reads. A
+  // halted ring never drains, so only reset ends its abort.
   reg  [1:0] aborting_reg;
   reg  [1:0] drained_reg;
   wire [1:0] abort_pulse;
@@ -212,7 +223,8 @@ module tmg_cmd (
 
   assign abort_pulse   = {np_abort_pulse, hp_abort_pulse};
   assign ring_aborting = aborting_reg | abort_pulse;
-  assign drain_done    = aborting_reg & rob_empty & {1'b1, !scan_busy} & ~abort_pulse;
+  assign drain_done    = aborting_reg & rob_empty & {1'b1, !scan_busy} & ~abort_pulse &
+      {2{!halted}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,8 +239,24 @@ module tmg_cmd (
   // ===========================================================================
   // Descriptor fetch
   // ===========================================================================
+  // A ring's descriptor fetches stop while it does not run or the block is
+  // halted. The scan stops on abort, set-up and halt, and goes on while its
+  // ring is only disabled, because its occasion start is an accepted job.
+  // The inputs are registers, and the run bit and the set-up flag rise in
+  // the access phase of the write that stops the ring, so no read of the
+  // ring reaches the AR register at the edge where the stop takes effect.
+  // The shared high-priority client withdraws the reads that it holds in
+  // the first cycle of a fetch stop, the scan's among them. The scan drops
+  // its raised request in that cycle too, so that it issues its reads again
+  // in ring order.
+  reg                     hp_stop_reg;
+  wire [             1:0] ring_stop;
+  wire                    scan_stop;
+  wire                    hp_client_stop;
   wire [             1:0] rob_free;
   wire [             1:0] rob_reserve;
+  wire [             3:0] rob_cancel;
+  wire [             1:0] hp_fetch_withdrawn;
   wire [             1:0] rob_accept;
   wire [     2*ROB_W-1:0] rob_accept_entry;
   wire [             1:0] fetched_valid;
@@ -246,6 +274,19 @@ module tmg_cmd (
   wire                    hp_fetch_rsp_ready;
   wire                    admit_start_taken;
 
+  assign ring_stop = {!np_run || halted, !hp_run || halted};
+  assign scan_stop = ring_aborting[0] || hp_setup_ahead || hp_setup_pulse || halted;
+  assign hp_client_stop = (ring_stop[0] && !hp_stop_reg) || scan_stop;
+  assign desc_rd_stop = {ring_stop[1], hp_client_stop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hp_stop_reg <= 1'b1;
+    end else begin
+      hp_stop_reg <= ring_stop[0];
+    end
+  end
+
   tmg_cmd_fetch #(
       .ENTRIES    (HP_ROB_DEPTH),
       .HOLD_STARTS(1)
@@ -259,10 +300,13 @@ module tmg_cmd (
       .size            (hp_size),
       .pi              (hp_pi),
       .setup_pulse     (hp_setup_pulse),
+      .stop            (ring_stop[0]),
+      .withdrawn       (hp_fetch_withdrawn),
       .ci              (hp_ci),
       .start_taken     (admit_start_taken),
       .rob_free        (rob_free[0]),
       .rob_reserve     (rob_reserve[0]),
+      .rob_cancel      (rob_cancel[1:0]),
       .rob_accept      (rob_accept[0]),
       .rob_accept_entry(rob_accept_entry[0+:ROB_W]),
       .rd_req_valid    (hp_fetch_req_valid),
@@ -295,10 +339,13 @@ module tmg_cmd (
       .size            (np_size),
       .pi              (np_pi),
       .setup_pulse     (np_setup_pulse),
+      .stop            (ring_stop[1]),
+      .withdrawn       (desc_rd_withdrawn[3:2]),
       .ci              (np_ci),
       .start_taken     (1'b0),
       .rob_free        (rob_free[1]),
       .rob_reserve     (rob_reserve[1]),
+      .rob_cancel      (rob_cancel[3:2]),
       .rob_accept      (rob_accept[1]),
       .rob_accept_entry(rob_accept_entry[ROB_W+:ROB_W]),
       .rd_req_valid    (desc_rd_req_valid[1]),
@@ -367,6 +414,9 @@ module tmg_cmd (
       .fetch_req_bytes  (hp_fetch_req_bytes),
       .fetch_rsp_valid  (hp_fetch_rsp_valid),
       .fetch_rsp_ready  (hp_fetch_rsp_ready),
+      .fetch_withdrawn  (hp_fetch_withdrawn),
+      .stop             (hp_client_stop),
+      .withdrawn        (desc_rd_withdrawn[1:0]),
       .rd_req_valid     (desc_rd_req_valid[0]),
       .rd_req_ready     (desc_rd_req_ready[0]),
       .rd_req_addr      (desc_rd_req_addr[0+:ADDR_W]),
@@ -537,6 +587,7 @@ module tmg_cmd (
       .clk            (clk),
       .rst_n          (rst_n),
       .reserve        (rob_reserve[0]),
+      .cancel         (rob_cancel[1:0]),
       .free           (rob_free[0]),
       .empty          (rob_empty[0]),
       .accept         (rob_accept[0]),
@@ -572,6 +623,7 @@ module tmg_cmd (
       .clk            (clk),
       .rst_n          (rst_n),
       .reserve        (rob_reserve[1]),
+      .cancel         (rob_cancel[3:2]),
       .free           (rob_free[1]),
       .empty          (rob_empty[1]),
       .accept         (rob_accept[1]),

@@ -16,6 +16,9 @@ bind tmg_cmd tmg_cmd_chk #(
     .desc_rd_req_ready(desc_rd_req_ready),
     .desc_rd_req_addr(desc_rd_req_addr),
     .desc_rd_req_bytes(desc_rd_req_bytes),
+    .desc_rd_stop(desc_rd_stop),
+    .fetch_stop(ring_stop),
+    .fetch_req_valid({desc_rd_req_valid[1], hp_fetch_req_valid}),
     .desc_rd_rsp_valid(desc_rd_rsp_valid),
     .desc_rd_rsp_ready(desc_rd_rsp_ready),
     .desc_rd_rsp_data(desc_rd_rsp_data),
@@ -46,6 +49,7 @@ bind tmg_cmd tmg_cmd_chk #(
     .fetch_req_take({
       desc_rd_req_valid[1] && desc_rd_req_ready[1], hp_fetch_req_valid && hp_fetch_req_ready
     }),
+    .fetch_withdrawn({desc_rd_withdrawn[3:2], hp_fetch_withdrawn}),
     .fetch_last_take({
       desc_rd_rsp_valid[1] && desc_rd_rsp_ready[1] && desc_rd_rsp_last[1],
       hp_fetch_rsp_valid && hp_fetch_rsp_ready && desc_rd_rsp_last[0]
@@ -112,6 +116,7 @@ bind tmg_cmd_rob tmg_cmd_rob_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .reserve       (reserve),
+    .cancel        (cancel),
     .accept        (accept),
     .dispatch      (dispatch),
     .dispatch_index(dispatch_index),
@@ -144,6 +149,8 @@ bind tmg_cmd_scan tmg_cmd_scan_chk #(
     .fetch_req_valid(fetch_req_valid),
     .fetch_req_ready(fetch_req_ready),
     .fetch_req_addr (fetch_req_addr),
+    .stop           (stop),
+    .scan_withdrawn (scan_withdrawn),
     .scan_req_valid (scan_req_valid_reg),
     .scan_req_ready (scan_req_ready),
     .scan_req_addr  (scan_req_addr_reg),

@@ -18,6 +18,9 @@ module tmg_cmd_chk #(
     input logic [           1:0] desc_rd_req_ready,
     input logic [  2*ADDR_W-1:0] desc_rd_req_addr,
     input logic [ 2*BYTES_W-1:0] desc_rd_req_bytes,
+    input logic [           1:0] desc_rd_stop,
+    input logic [           1:0] fetch_stop,
+    input logic [           1:0] fetch_req_valid,
     input logic [           1:0] desc_rd_rsp_valid,
     input logic [           1:0] desc_rd_rsp_ready,
     input logic [         255:0] desc_rd_rsp_data,
@@ -46,6 +49,7 @@ module tmg_cmd_chk #(
     input logic                  abort_hp,
     input logic                  abort_np,
     input logic [           1:0] fetch_req_take,
+    input logic [           3:0] fetch_withdrawn,
     input logic [           1:0] fetch_last_take,
     input logic [           1:0] abort_pulse,
     input logic                  check_valid,
@@ -98,14 +102,19 @@ module tmg_cmd_chk #(
   // coverage simulator keeps one stored copy for a signal declared inside a
   // generate loop and gives every ring the copy of ring 0.
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
+    // A stopped ring takes its waiting request back
     a_desc_req_hold :
     assert property (@(posedge clk) disable iff (!chk_armed)
-        rst_n && desc_rd_req_valid[ring] && !desc_rd_req_ready[ring] |=> desc_rd_req_valid[ring] &&
-        $stable(
+        rst_n && desc_rd_req_valid[ring] && !desc_rd_req_ready[ring] |=> desc_rd_stop[ring] ||
+        desc_rd_req_valid[ring] && $stable(
         desc_rd_req_addr[ring*ADDR_W+:ADDR_W]
     ) && $stable(
         desc_rd_req_bytes[ring*BYTES_W+:BYTES_W]
     ));
+
+    a_fetch_stopped :
+    assert property (@(posedge clk) disable iff (!chk_armed)
+        rst_n && fetch_stop[ring] |-> !fetch_req_valid[ring]);
 
     // Scan reads of the high-priority ring take words 0 to 7 only
     a_desc_req_size :
@@ -307,7 +316,7 @@ module tmg_cmd_chk #(
           accepted_reg[ring] <= accepted_reg[ring] + 1'b1;
         end
         reads_open_reg[ring] <= reads_open_reg[ring] + 5'(fetch_req_take[ring]) -
-            5'(fetch_last_take[ring]);
+            5'(fetch_last_take[ring]) - 5'(fetch_withdrawn[ring*2+:2]);
       end
     end
   end

@@ -13,10 +13,13 @@ module tmg_cmd_fetch (
     size,
     pi,
     setup_pulse,
+    stop,
+    withdrawn,
     ci,
     start_taken,
     rob_free,
     rob_reserve,
+    rob_cancel,
     rob_accept,
     rob_accept_entry,
     rd_req_valid,
@@ -49,6 +52,7 @@ module tmg_cmd_fetch (
   localparam [VISIBLE_W-1:0] VISIBLE_SAT = {VISIBLE_W{1'b1}};
   localparam integer HOLD_DEPTH = (ENTRIES > 1) ? ENTRIES : 2;
   localparam integer HOLD_W = $clog2(HOLD_DEPTH);
+  localparam integer TRACK_PTR_W = $clog2(HOLD_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -63,12 +67,18 @@ module tmg_cmd_fetch (
   input wire setup_pulse;
   output wire [RING_IDX_W-1:0] ci;
 
+  // Reads not yet offered on AR are withdrawn while stop is high, here and
+  // in the read client, which reports its count a cycle later
+  input wire stop;
+  input wire [1:0] withdrawn;
+
   // Admission of a descriptor fetched with OCC_START, after its scan if any
   input wire start_taken;
 
   // Reorder buffer
   input wire rob_free;
   output wire rob_reserve;
+  output wire [1:0] rob_cancel;
   output wire rob_accept;
   input wire [ROB_W-1:0] rob_accept_entry;
 
@@ -95,27 +105,38 @@ module tmg_cmd_fetch (
   // ===========================================================================
   // Issue
   // ===========================================================================
-  reg  [RING_IDX_W-1:0] issue_index_reg;
-  reg                   req_valid_reg;
-  reg  [    ADDR_W-1:0] req_addr_reg;
-  wire                  track_ready;
-  wire                  track_valid;
-  wire [   TRACK_W-1:0] track_head;
-  wire [   LEVEL_W-1:0] track_level;
-  wire                  unused_track;
-  wire                  can_issue;
-  wire                  issue;
-  wire [RING_IDX_W-1:0] issue_index_next;
-  wire [ RING_SIZE_W:0] ahead;
-  wire [ RING_SIZE_W:0] visible_full;
-  wire [ VISIBLE_W-1:0] visible;
+  reg  [ RING_IDX_W-1:0] issue_index_reg;
+  reg                    req_valid_reg;
+  reg  [     ADDR_W-1:0] req_addr_reg;
+  wire                   track_ready;
+  wire [    TRACK_W-1:0] track_head;
+  reg  [    LEVEL_W-1:0] track_level_reg;
+  wire                   can_issue;
+  wire                   issue;
+  wire                   req_drop;
+  wire [            1:0] cancel;
+  wire [ RING_IDX_W-1:0] issue_index_next;
+  wire [ RING_IDX_W-1:0] rewind_sum;
+  wire [ RING_IDX_W-1:0] rewind_index;
+  wire [  RING_SIZE_W:0] ahead;
+  wire [  RING_SIZE_W:0] visible_full;
+  wire [  VISIBLE_W-1:0] visible;
 
-  assign can_issue = enable && !aborting && !halted && (issue_index_reg != pi) && rob_free &&
-      track_ready;
+  assign can_issue = enable && !aborting && !halted && !stop && (withdrawn == 2'd0) &&
+      (issue_index_reg != pi) && rob_free && track_ready;
   assign issue = can_issue && (!req_valid_reg || rd_req_ready);
 
   assign issue_index_next = ({1'b0, issue_index_reg} + 1'b1 == size) ?
       {RING_IDX_W{1'b0}} : issue_index_reg + 1'b1;
+
+  // Withdrawn reads are the newest ones, so the issue index steps back over
+  // them and they are read again once the ring runs.
+  assign req_drop = stop && req_valid_reg;
+  assign cancel = {1'b0, req_drop} + withdrawn;
+  assign rewind_sum = issue_index_reg + size[RING_IDX_W-1:0] -
+      {{(RING_IDX_W - 2) {1'b0}}, cancel};
+  assign rewind_index = ({1'b0, issue_index_reg} >= {{(RING_SIZE_W - 2) {1'b0}}, cancel}) ?
+      issue_index_reg - {{(RING_IDX_W - 2) {1'b0}}, cancel} : rewind_sum;
 
   // Descriptors visible at issue, this one included, saturated
   assign ahead = {2'b00, pi} - {2'b00, issue_index_reg};
@@ -132,10 +153,12 @@ module tmg_cmd_fetch (
         issue_index_reg <= {RING_IDX_W{1'b0}};
       end else if (issue) begin
         issue_index_reg <= issue_index_next;
+      end else if (cancel != 2'd0) begin
+        issue_index_reg <= rewind_index;
       end
       if (issue) begin
         req_valid_reg <= 1'b1;
-      end else if (rd_req_ready) begin
+      end else if (rd_req_ready || stop) begin
         req_valid_reg <= 1'b0;
       end
     end
@@ -153,28 +176,43 @@ module tmg_cmd_fetch (
   // Reads in flight
   // ===========================================================================
   // Index and visible count of every issued read, oldest first. Responses
-  // come back in issue order.
-  wire last_beat;
-  wire rsp_take;
+  // come back in issue order, and withdrawn reads leave from the tail.
+  reg  [    TRACK_W-1:0] track_mem        [0:HOLD_DEPTH-1];
+  reg  [TRACK_PTR_W-1:0] track_head_reg;
+  reg  [TRACK_PTR_W-1:0] track_tail_reg;
+  wire [    LEVEL_W-1:0] cancel_level;
+  wire [    LEVEL_W-1:0] track_step;
+  wire                   last_beat;
+  wire                   rsp_take;
+  wire                   unused_base;
 
-  tmg_fifo #(
-      .WIDTH(TRACK_W),
-      .DEPTH(ENTRIES)
-  ) u_track (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(issue),
-      .s_ready(track_ready),
-      .s_data ({visible, issue_index_reg}),
-      .m_valid(track_valid),
-      .m_ready(last_beat),
-      .m_data (track_head),
-      .full   (),
-      .empty  (),
-      .level  (track_level)
-  );
+  assign cancel_level = {{(LEVEL_W - 1) {1'b0}}, cancel[0]} +
+      ({{(LEVEL_W - 1) {1'b0}}, cancel[1]} << 1);
+  assign track_step = {{(LEVEL_W - 1) {1'b0}}, issue} - cancel_level;
+  assign track_ready = (track_level_reg != ENTRIES[LEVEL_W-1:0]);
+  assign track_head = track_mem[track_head_reg];
 
-  assign unused_track = ^{track_valid, base[5:0]};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track_head_reg <= {TRACK_PTR_W{1'b0}};
+      track_tail_reg <= {TRACK_PTR_W{1'b0}};
+      track_level_reg <= {LEVEL_W{1'b0}};
+    end else begin
+      if (last_beat) begin
+        track_head_reg <= track_head_reg + 1'b1;
+      end
+      track_tail_reg  <= track_tail_reg + track_step[TRACK_PTR_W-1:0];
+      track_level_reg <= track_level_reg + track_step - {{(LEVEL_W - 1) {1'b0}}, last_beat};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      track_mem[track_tail_reg] <= {visible, issue_index_reg};
+    end
+  end
+
+  assign unused_base = ^base[5:0];
 
   // ===========================================================================
   // Beat assembly
@@ -243,7 +281,7 @@ module tmg_cmd_fetch (
       stale_reg <= {LEVEL_W{1'b0}};
     end else if (setup_pulse) begin
       ci_reg    <= {RING_IDX_W{1'b0}};
-      stale_reg <= track_level - {{(LEVEL_W - 1) {1'b0}}, last_beat};
+      stale_reg <= track_level_reg - {{(LEVEL_W - 1) {1'b0}}, last_beat} - cancel_level;
     end else if (last_beat) begin
       if (stale_reg != {LEVEL_W{1'b0}}) begin
         stale_reg <= stale_reg - 1'b1;
@@ -332,11 +370,12 @@ module tmg_cmd_fetch (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign rd_req_valid = req_valid_reg;
+  assign rd_req_valid = req_valid_reg && !stop;
   assign rd_req_addr  = req_addr_reg;
   assign rd_req_bytes = DESC_BYTES[BYTES_W-1:0];
   assign rd_rsp_ready = !hold_valid_reg;
   assign rob_reserve  = issue;
+  assign rob_cancel   = cancel;
   assign rob_accept   = last_beat;
   assign ci           = hold_active ? held_index : ci_reg;
   assign desc_valid   = hold_valid_reg;

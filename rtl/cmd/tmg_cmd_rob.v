@@ -7,6 +7,7 @@ module tmg_cmd_rob (
     clk,
     rst_n,
     reserve,
+    cancel,
     free,
     empty,
     accept,
@@ -51,6 +52,7 @@ module tmg_cmd_rob (
 
   // Reservation at fetch issue, acceptance when the descriptor is read
   input wire reserve;
+  input wire [1:0] cancel;
   output wire free;
   output wire empty;
   input wire accept;
@@ -98,6 +100,10 @@ module tmg_cmd_rob (
   reg  [  SEQ_W-1:0] retire_count_reg;
   wire [COUNT_W-1:0] occupancy;
   wire [ENTRY_W-1:0] head_entry;
+  wire [COUNT_W-1:0] cancel_count;
+
+  assign cancel_count = {{(COUNT_W - 1) {1'b0}}, cancel[0]} +
+      ({{(COUNT_W - 1) {1'b0}}, cancel[1]} << 1);
 
   assign occupancy  = reserve_count_reg - retire_count_reg[COUNT_W-1:0];
   assign head_entry = retire_count_reg[ENTRY_W-1:0];
@@ -108,9 +114,8 @@ module tmg_cmd_rob (
       accept_count_reg  <= {SEQ_W{1'b0}};
       retire_count_reg  <= {SEQ_W{1'b0}};
     end else begin
-      if (reserve) begin
-        reserve_count_reg <= reserve_count_reg + 1'b1;
-      end
+      // Reservations of withdrawn reads are the newest and are given back
+      reserve_count_reg <= reserve_count_reg + {{(COUNT_W - 1) {1'b0}}, reserve} - cancel_count;
       if (accept) begin
         accept_count_reg <= accept_count_reg + 1'b1;
       end

@@ -11,6 +11,7 @@ module tmg_cmd_rob_chk #(
     input logic               clk,
     input logic               rst_n,
     input logic               reserve,
+    input logic [        1:0] cancel,
     input logic               accept,
     input logic               dispatch,
     input logic [ENTRY_W-1:0] dispatch_index,
@@ -46,6 +47,11 @@ module tmg_cmd_rob_chk #(
 
   a_accept_after_reserve :
   assert property (@(posedge clk) disable iff (!chk_armed) !rst_n || accepted_open <= occupancy);
+
+  // Only reservations whose descriptor is not accepted are given back
+  a_cancel_unaccepted :
+  assert property (@(posedge clk) disable iff (!chk_armed)
+      rst_n && cancel != 2'd0 |-> !reserve && occupancy - accepted_open >= COUNT_W'(cancel));
 
   a_no_reserve_when_full :
   assert property (@(posedge clk) disable iff (!chk_armed) 

@@ -26,6 +26,9 @@ module tmg_cmd_scan (
     fetch_req_bytes,
     fetch_rsp_valid,
     fetch_rsp_ready,
+    fetch_withdrawn,
+    stop,
+    withdrawn,
     rd_req_valid,
     rd_req_ready,
     rd_req_addr,
@@ -108,6 +111,12 @@ module tmg_cmd_scan (
   input wire [BYTES_W-1:0] fetch_req_bytes;
   output wire fetch_rsp_valid;
   input wire fetch_rsp_ready;
+  output wire [1:0] fetch_withdrawn;
+
+  // Withdrawal of reads not yet offered on AR, counted by the client a
+  // cycle after the stop
+  input wire stop;
+  input wire [1:0] withdrawn;
 
   // DMA read client
   output wire rd_req_valid;
@@ -123,34 +132,47 @@ module tmg_cmd_scan (
   // ===========================================================================
   // Read client sharing
   // ===========================================================================
-  // Fetch and scan reads share the client. The owner of each read is queued,
-  // so responses, which return in issue order, go back to their reader. A
-  // request once offered is held until it is taken.
-  reg  [               1:0] owner_reg;
-  reg                       scan_req_valid_reg;
-  reg  [        ADDR_W-1:0] scan_req_addr_reg;
-  wire                      tag_ready;
-  wire                      tag_valid;
-  wire                      tag_scan;
-  wire                      pick_fetch;
-  wire                      pick_scan;
-  wire                      req_take;
-  wire                      rsp_last_take;
-  wire                      scan_req_ready;
-  wire                      scan_rsp_valid;
-  wire                      scan_rsp_ready;
-  wire [$clog2(TAGS+1)-1:0] unused_tag_level;
+  // Fetch and scan reads share the client. The owner of each read is kept in
+  // order, so responses, which return in issue order, go back to their
+  // reader, and the reads that the client withdraws, always the newest, are
+  // taken off the tail and given back to their owners. A request once
+  // offered is held until it is taken or withdrawn.
+  localparam integer OWNER_COUNT_W = $clog2(TAGS + 1);
+
+  reg  [              1:0] owner_reg;
+  reg                      scan_req_valid_reg;
+  reg  [       ADDR_W-1:0] scan_req_addr_reg;
+  reg  [         TAGS-1:0] owners_reg;
+  reg  [OWNER_COUNT_W-1:0] owner_count_reg;
+  reg  [         TAGS-1:0] owners_next;
+  wire                     tag_ready;
+  wire                     tag_valid;
+  wire                     tag_scan;
+  wire                     pick_fetch;
+  wire                     pick_scan;
+  wire                     req_take;
+  wire                     rsp_last_take;
+  wire                     scan_req_ready;
+  wire                     scan_rsp_valid;
+  wire                     scan_rsp_ready;
+  wire [OWNER_COUNT_W-1:0] owner_last;
+  wire [OWNER_COUNT_W-1:0] owner_before_last;
+  wire                     last_fetch;
+  wire                     before_last_fetch;
+  wire [OWNER_COUNT_W-1:0] owner_step;
+  wire [OWNER_COUNT_W-1:0] owner_push_slot;
+  wire [              1:0] scan_withdrawn;
 
   assign pick_fetch = (owner_reg == OWNER_FETCH) || (owner_reg == OWNER_NONE && fetch_req_valid);
   assign pick_scan = (owner_reg == OWNER_SCAN) ||
       (owner_reg == OWNER_NONE && !fetch_req_valid && scan_req_valid_reg);
-  assign rd_req_valid = tag_ready && ((pick_fetch && fetch_req_valid) ||
+  assign rd_req_valid = tag_ready && !stop && ((pick_fetch && fetch_req_valid) ||
       (pick_scan && scan_req_valid_reg));
   assign rd_req_addr = pick_scan ? scan_req_addr_reg : fetch_req_addr;
   assign rd_req_bytes = pick_scan ? SCAN_BYTES : fetch_req_bytes;
   assign req_take = rd_req_valid && rd_req_ready;
-  assign fetch_req_ready = tag_ready && rd_req_ready && pick_fetch;
-  assign scan_req_ready = tag_ready && rd_req_ready && pick_scan;
+  assign fetch_req_ready = tag_ready && !stop && rd_req_ready && pick_fetch;
+  assign scan_req_ready = tag_ready && !stop && rd_req_ready && pick_scan;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,22 +184,40 @@ module tmg_cmd_scan (
     end
   end
 
-  tmg_fifo #(
-      .WIDTH(1),
-      .DEPTH(TAGS)
-  ) u_owner (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(req_take),
-      .s_ready(tag_ready),
-      .s_data (pick_scan),
-      .m_valid(tag_valid),
-      .m_ready(rsp_last_take),
-      .m_data (tag_scan),
-      .full   (),
-      .empty  (),
-      .level  (unused_tag_level)
-  );
+  // Owners of the withdrawn reads, read before this cycle's pop
+  assign owner_last = owner_count_reg - 1'b1;
+  assign owner_before_last = owner_count_reg - {{(OWNER_COUNT_W - 2) {1'b0}}, 2'd2};
+  assign last_fetch = !owners_reg[owner_last];
+  assign before_last_fetch = !owners_reg[owner_before_last];
+  assign fetch_withdrawn = {1'b0, (withdrawn != 2'd0) && last_fetch} +
+      {1'b0, (withdrawn == 2'd2) && before_last_fetch};
+  assign scan_withdrawn = withdrawn - fetch_withdrawn;
+
+  assign owner_step = {{(OWNER_COUNT_W - 1) {1'b0}}, req_take} -
+      {{(OWNER_COUNT_W - 1) {1'b0}}, rsp_last_take} - {{(OWNER_COUNT_W - 2) {1'b0}}, withdrawn};
+  assign owner_push_slot = owner_count_reg - {{(OWNER_COUNT_W - 1) {1'b0}}, rsp_last_take} -
+      {{(OWNER_COUNT_W - 2) {1'b0}}, withdrawn};
+
+  always @(*) begin
+    owners_next = rsp_last_take ? (owners_reg >> 1) : owners_reg;
+    if (req_take) begin
+      owners_next[owner_push_slot] = pick_scan;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owners_reg      <= {TAGS{1'b0}};
+      owner_count_reg <= {OWNER_COUNT_W{1'b0}};
+    end else begin
+      owners_reg      <= owners_next;
+      owner_count_reg <= owner_count_reg + owner_step;
+    end
+  end
+
+  assign tag_ready = (owner_count_reg != TAGS[OWNER_COUNT_W-1:0]);
+  assign tag_valid = (owner_count_reg != {OWNER_COUNT_W{1'b0}});
+  assign tag_scan  = owners_reg[0];
 
   assign fetch_rsp_valid = rd_rsp_valid && tag_valid && !tag_scan;
   assign scan_rsp_valid = rd_rsp_valid && tag_valid && tag_scan;
@@ -202,10 +242,22 @@ module tmg_cmd_scan (
   wire                  match_busy;
   wire [RING_IDX_W-1:0] issue_index_next;
   wire                  start;
+  wire [           1:0] scan_cancel;
+  wire [ RING_IDX_W-1:0] rewind_sum;
+  wire [RING_IDX_W-1:0] rewind_index;
 
   assign start = start_valid && (scan_state_reg == SCAN_IDLE) && !cancel;
-  assign issue = (scan_state_reg == SCAN_RUN) && !cancel && (issue_left_reg != {OCC_W{1'b0}}) &&
-      (in_flight_reg != CREDITS[CREDIT_W-1:0]) && (!scan_req_valid_reg || scan_req_ready);
+  assign issue = (scan_state_reg == SCAN_RUN) && !cancel && !stop && (withdrawn == 2'd0) &&
+      (issue_left_reg != {OCC_W{1'b0}}) && (in_flight_reg != CREDITS[CREDIT_W-1:0]) &&
+      (!scan_req_valid_reg || scan_req_ready);
+
+  // Withdrawn scan reads are issued again once the ring runs, unless the
+  // scan has been cancelled meanwhile
+  assign scan_cancel = {1'b0, stop && scan_req_valid_reg} + scan_withdrawn;
+  assign rewind_sum = issue_index_reg + size[RING_IDX_W-1:0] -
+      {{(RING_IDX_W - 2) {1'b0}}, scan_cancel};
+  assign rewind_index = ({1'b0, issue_index_reg} >= {{(RING_SIZE_W - 2) {1'b0}}, scan_cancel}) ?
+      issue_index_reg - {{(RING_IDX_W - 2) {1'b0}}, scan_cancel} : rewind_sum;
   assign issue_index_next = ({1'b0, issue_index_reg} + 1'b1 == size) ? {RING_IDX_W{1'b0}} :
       issue_index_reg + 1'b1;
 
@@ -221,10 +273,10 @@ module tmg_cmd_scan (
     end else begin
       done_reg <= 1'b0;
       in_flight_reg <= in_flight_reg + {{(CREDIT_W - 1) {1'b0}}, issue} -
-          {{(CREDIT_W - 1) {1'b0}}, consume};
+          {{(CREDIT_W - 1) {1'b0}}, consume} - {{(CREDIT_W - 2) {1'b0}}, scan_cancel};
       if (issue) begin
         scan_req_valid_reg <= 1'b1;
-      end else if (scan_req_ready) begin
+      end else if (scan_req_ready || stop) begin
         scan_req_valid_reg <= 1'b0;
       end
       case (scan_state_reg)
@@ -242,6 +294,8 @@ module tmg_cmd_scan (
           end else begin
             if (issue) begin
               issue_left_reg <= issue_left_reg - 1'b1;
+            end else begin
+              issue_left_reg <= issue_left_reg + {{(OCC_W - 2) {1'b0}}, scan_cancel};
             end
             if (match_write) begin
               match_left_reg <= match_left_reg - 1'b1;
@@ -275,6 +329,8 @@ module tmg_cmd_scan (
       base_reg        <= base[ADDR_W-1:6];
     end else if (issue) begin
       issue_index_reg <= issue_index_next;
+    end else if (scan_cancel != 2'd0) begin
+      issue_index_reg <= rewind_index;
     end
     if (issue) begin
       scan_req_addr_reg <= {base_reg + {{(ADDR_W - 6 - RING_IDX_W) {1'b0}}, issue_index_reg}, 6'd0};

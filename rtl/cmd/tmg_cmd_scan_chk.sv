@@ -17,6 +17,8 @@ module tmg_cmd_scan_chk #(
     input logic              fetch_req_valid,
     input logic              fetch_req_ready,
     input logic [      39:0] fetch_req_addr,
+    input logic              stop,
+    input logic [       1:0] scan_withdrawn,
     input logic              scan_req_valid,
     input logic              scan_req_ready,
     input logic [      39:0] scan_req_addr,
@@ -45,13 +47,19 @@ module tmg_cmd_scan_chk #(
   // ===========================================================================
   // Read client sharing
   // ===========================================================================
+  // A stop takes waiting requests back. The fetch has a stop of its own,
+  // checked by the command processor's checker.
   a_fetch_req_hold :
-  assert property (fetch_req_valid && !fetch_req_ready |=> fetch_req_valid && $stable(
+  assert property (fetch_req_valid && !fetch_req_ready |=> !fetch_req_valid || $stable(
       fetch_req_addr
   ));
 
   a_scan_req_hold :
-  assert property (scan_req_valid && !scan_req_ready |=> scan_req_valid && $stable(scan_req_addr));
+  assert property (scan_req_valid && !scan_req_ready && !stop |=> stop ||
+      scan_req_valid && $stable(scan_req_addr));
+
+  a_no_take_in_stop :
+  assert property (stop |-> !rd_req_valid);
 
   a_one_grant :
   assert property (!(fetch_req_ready && scan_req_ready));
@@ -80,7 +88,7 @@ module tmg_cmd_scan_chk #(
       written_reg <= '0;
       count_reg   <= start_count;
     end else begin
-      issued_reg  <= issued_reg + 7'(scan_req_valid && scan_req_ready);
+      issued_reg  <= issued_reg + 7'(scan_req_valid && scan_req_ready) - 7'(scan_withdrawn);
       written_reg <= written_reg + 7'(match_write);
     end
   end

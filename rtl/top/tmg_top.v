@@ -87,6 +87,9 @@ module tmg_top #(
   wire [   RING_IDX_W-1:0] cq_ci;
   wire                     hp_enable;
   wire                     np_enable;
+  wire                     hp_run;
+  wire                     np_run;
+  wire                     hp_setup_ahead;
   wire                     hp_abort_pulse;
   wire                     np_abort_pulse;
   wire                     hp_setup_pulse;
@@ -149,6 +152,10 @@ module tmg_top #(
   wire [              1:0] desc_rd_req_ready;
   wire [     2*ADDR_W-1:0] desc_rd_req_addr;
   wire [    2*BYTES_W-1:0] desc_rd_req_bytes;
+  wire [              1:0] desc_rd_stop;
+  wire [              3:0] desc_rd_withdrawn;
+  wire [   RD_CLIENTS-1:0] rd_stop;
+  wire [ RD_CLIENTS*2-1:0] rd_withdrawn;
   wire [              1:0] desc_rd_rsp_valid;
   wire [              1:0] desc_rd_rsp_ready;
   wire [ 2*AXI_DATA_W-1:0] desc_rd_rsp_data;
@@ -440,6 +447,9 @@ module tmg_top #(
       .cq_ci             (cq_ci),
       .hp_enable         (hp_enable),
       .np_enable         (np_enable),
+      .hp_run            (hp_run),
+      .np_run            (np_run),
+      .hp_setup_ahead    (hp_setup_ahead),
       .hp_abort_pulse    (hp_abort_pulse),
       .np_abort_pulse    (np_abort_pulse),
       .hp_setup_pulse    (hp_setup_pulse),
@@ -506,6 +516,9 @@ module tmg_top #(
       .cq_ci            (cq_ci),
       .hp_enable        (hp_enable),
       .np_enable        (np_enable),
+      .hp_run           (hp_run),
+      .np_run           (np_run),
+      .hp_setup_ahead   (hp_setup_ahead),
       .hp_abort_pulse   (hp_abort_pulse),
       .np_abort_pulse   (np_abort_pulse),
       .hp_setup_pulse   (hp_setup_pulse),
@@ -528,6 +541,8 @@ module tmg_top #(
       .desc_rd_req_ready(desc_rd_req_ready),
       .desc_rd_req_addr (desc_rd_req_addr),
       .desc_rd_req_bytes(desc_rd_req_bytes),
+      .desc_rd_stop     (desc_rd_stop),
+      .desc_rd_withdrawn(desc_rd_withdrawn),
       .desc_rd_rsp_valid(desc_rd_rsp_valid),
       .desc_rd_rsp_ready(desc_rd_rsp_ready),
       .desc_rd_rsp_data (desc_rd_rsp_data),
@@ -576,6 +591,7 @@ module tmg_top #(
   assign rd_req_bytes = {pay_rd_req_bytes, desc_rd_req_bytes[2*BYTES_W-1:BYTES_W], llr_rd_req_bytes,
                          desc_rd_req_bytes[BYTES_W-1:0]};
   assign rd_rsp_ready = {pay_rd_rsp_ready, desc_rd_rsp_ready[1], llr_rd_rsp_ready, desc_rd_rsp_ready[0]};
+  assign rd_stop      = {1'b0, desc_rd_stop[1], 1'b0, desc_rd_stop[0]};
 
   assign pay_rd_req_ready = rd_req_ready[RD_CLIENT_PAYLOAD];
   assign pay_rd_rsp_valid = rd_rsp_valid[RD_CLIENT_PAYLOAD];
@@ -589,6 +605,10 @@ module tmg_top #(
                               rd_rsp_data[RD_CLIENT_HP_DESC*AXI_DATA_W+:AXI_DATA_W]};
   assign desc_rd_rsp_last  = {rd_rsp_last[RD_CLIENT_NP_DESC], rd_rsp_last[RD_CLIENT_HP_DESC]};
   assign desc_rd_rsp_err   = {rd_rsp_err[RD_CLIENT_NP_DESC*2+:2], rd_rsp_err[RD_CLIENT_HP_DESC*2+:2]};
+  assign desc_rd_withdrawn = {rd_withdrawn[RD_CLIENT_NP_DESC*2+:2],
+                              rd_withdrawn[RD_CLIENT_HP_DESC*2+:2]};
+  wire unused_rd_withdrawn = ^{rd_withdrawn[RD_CLIENT_LLR*2+:2],
+                               rd_withdrawn[RD_CLIENT_PAYLOAD*2+:2]};
 
   assign llr_rd_req_ready = rd_req_ready[RD_CLIENT_LLR];
   assign llr_rd_rsp_valid = rd_rsp_valid[RD_CLIENT_LLR];
@@ -633,6 +653,8 @@ module tmg_top #(
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),
       .rd_req_bytes (rd_req_bytes),
+      .rd_stop      (rd_stop),
+      .rd_withdrawn (rd_withdrawn),
       .rd_rsp_valid (rd_rsp_valid),
       .rd_rsp_ready (rd_rsp_ready),
       .rd_rsp_data  (rd_rsp_data),

@@ -110,6 +110,9 @@ module rob_order #(
       .cq_ci                   (cq_ci),
       .hp_enable               (hp_enable),
       .np_enable               (np_enable),
+      .hp_run                  (hp_enable),
+      .np_run                  (np_enable),
+      .hp_setup_ahead          (1'b0),
       .hp_abort_pulse          (hp_abort_pulse),
       .np_abort_pulse          (np_abort_pulse),
       .hp_setup_pulse          (hp_setup_pulse),
@@ -132,6 +135,8 @@ module rob_order #(
       .desc_rd_req_ready       (2'b00),
       .desc_rd_req_addr        (),
       .desc_rd_req_bytes       (),
+      .desc_rd_stop            (),
+      .desc_rd_withdrawn       (4'd0),
       .desc_rd_rsp_valid       (2'b00),
       .desc_rd_rsp_ready       (),
       .desc_rd_rsp_data        (256'd0),
@@ -214,6 +219,12 @@ module rob_order #(
       dispatch[ring] = u_cmd.dispatch && checked_ring == ring[0];
       if (u_cmd.rob_reserve[ring]) assume (reserved[ring] - records[ring] != 16'(depth_of(ring)));
       if (u_cmd.rob_accept[ring]) assume (accepted[ring] != reserved[ring]);
+      // Withdrawn reads give back reservations whose descriptor is not accepted
+      if (u_cmd.rob_cancel[ring*2+:2] != 2'd0) begin
+        assume (!u_cmd.rob_reserve[ring]);
+        assume (reserved[ring] - accepted[ring] - 16'(u_cmd.rob_accept[ring]) >=
+                16'(u_cmd.rob_cancel[ring*2+:2]));
+      end
     end
     if (u_cmd.checked_valid) begin
       assume (dispatched[checked_ring] != accepted[checked_ring]);
@@ -230,7 +241,8 @@ module rob_order #(
       dispatched <= '0;
     end else begin
       for (int ring = 0; ring < 2; ring++) begin
-        if (u_cmd.rob_reserve[ring]) reserved[ring] <= reserved[ring] + 16'd1;
+        reserved[ring] <= reserved[ring] + 16'(u_cmd.rob_reserve[ring]) -
+            16'(u_cmd.rob_cancel[ring*2+:2]);
         if (u_cmd.rob_accept[ring]) accepted[ring] <= accepted[ring] + 16'd1;
         if (dispatch[ring]) dispatched[ring] <= dispatched[ring] + 16'd1;
       end

@@ -129,6 +129,10 @@ module tmg_front_tb (
   wire [ RING_IDX_W-1:0] cq_pi;
   wire                   hp_enable;
   wire                   np_enable;
+  wire                   hp_run;
+  wire                   np_run;
+  wire                   hp_setup_ahead;
+  wire [            1:0] desc_rd_stop_unused;
   wire                   hp_abort_pulse;
   wire                   np_abort_pulse;
   wire                   hp_setup_pulse;
@@ -169,6 +173,9 @@ module tmg_front_tb (
       .cq_ci             (cq_ci),
       .hp_enable         (hp_enable),
       .np_enable         (np_enable),
+      .hp_run            (hp_run),
+      .np_run            (np_run),
+      .hp_setup_ahead    (hp_setup_ahead),
       .hp_abort_pulse    (hp_abort_pulse),
       .np_abort_pulse    (np_abort_pulse),
       .hp_setup_pulse    (hp_setup_pulse),
@@ -224,6 +231,9 @@ module tmg_front_tb (
       .cq_ci                   (cq_ci),
       .hp_enable               (hp_enable),
       .np_enable               (np_enable),
+      .hp_run                  (hp_run),
+      .np_run                  (np_run),
+      .hp_setup_ahead          (hp_setup_ahead),
       .hp_abort_pulse          (hp_abort_pulse),
       .np_abort_pulse          (np_abort_pulse),
       .hp_setup_pulse          (hp_setup_pulse),
@@ -246,6 +256,8 @@ module tmg_front_tb (
       .desc_rd_req_ready       (desc_rd_req_ready),
       .desc_rd_req_addr        (desc_rd_req_addr),
       .desc_rd_req_bytes       (desc_rd_req_bytes),
+      .desc_rd_stop            (desc_rd_stop_unused),
+      .desc_rd_withdrawn       (4'd0),
       .desc_rd_rsp_valid       (desc_rd_rsp_valid),
       .desc_rd_rsp_ready       (desc_rd_rsp_ready),
       .desc_rd_rsp_data        (desc_rd_rsp_data),
