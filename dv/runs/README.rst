@@ -166,6 +166,8 @@ Run                                 Checks kept in make test       Reason
 ``top_occasion_ca_side``            none                           Two loads reported without a target, run by
                                                                    ``make occasion-ca``
 ``top_seq_wrap``                    none                           More than 65,536 records take about an hour
+``top_ring_stop_long``              ``top_ring_stop``              Every gap of the abort and scan cases, 96
+                                                                   disable rounds and 12 write-error rounds
 ``top_gate``                        none                           Synthesized netlist, run by ``make gate``
 =================================== ============================== =============================================
 

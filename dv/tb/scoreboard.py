@@ -129,6 +129,7 @@ class Scoreboard(uvm_scoreboard):
         self.consumed = 0
         self.visible = []
         self.last_phase_b_cycle = -10
+        self.phase_b_cycles = collections.deque(maxlen=256)
         self.poll_windows = 0
 
     def clear_expectations(self):
@@ -281,6 +282,7 @@ class Scoreboard(uvm_scoreboard):
         self.visible.append((number, bytes(image)))
         del self.slots[number]
         self.last_phase_b_cycle = cycle
+        self.phase_b_cycles.append(cycle)
         self.completed += 1
 
     # -------------------------------------------------------------------------
@@ -405,4 +407,4 @@ class Scoreboard(uvm_scoreboard):
         not the delay between them, so a response up to `slack` cycles
         before the clear still counts.
         """
-        return last_clear_cycle - slack <= self.last_phase_b_cycle < read_cycle
+        return any(last_clear_cycle - slack <= cycle < read_cycle for cycle in self.phase_b_cycles)
