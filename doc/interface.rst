@@ -307,6 +307,13 @@ can then reuse its slot at once. On the high-priority ring a fetched descriptor 
 it for processing, which for an occasion start is after the scan has read the whole
 occasion (section 5.3).
 
+A read is issued when it is offered on AR. No descriptor read of a ring is first offered
+after the access phase of a ``CTRL`` write that clears the ring's enable bit or sets its
+abort bit, or of an accepted set-up write of the ring. A read offered by then completes. A
+read that the block had prepared but not yet offered is withdrawn and does not move
+``CI``, so when the ring is enabled again without a set-up, that descriptor is read again
+in ring order.
+
 The block writes records at ``CQ_PI`` and advances it. The completion ring is full when
 ``CQ_PI`` + 1 equals ``CQ_CI`` modulo ``CQ_SIZE``; the writer then waits. Firmware
 advances ``CQ_CI`` past the records that it has read.
@@ -730,7 +737,10 @@ outcome does not read the outcome cache, so it never counts a cache event. Only 
 a decode outcome writes the cache, and an ``ECC_INJECT`` armed for the cache is taken by the
 next such write. When a ring is aborted, a follower whose leader has a decode outcome
 completes from it; every other follower without a result completes ``ABORTED``. Abort and
-ring set-up end any scan in progress, and the candidates fetched after it are ungrouped.
+ring set-up end any scan in progress, and the candidates fetched after it are ungrouped. No
+scan read is first offered after the access phase of that write. Clearing the enable bit
+alone does not end a scan, because its occasion start is already accepted and holds
+``CI`` at its slot, so the scan goes on reading slots that firmware cannot have reused.
 
 A descriptor inside an occasion can carry its own ``OCC_START``. It is a member of that
 occasion and starts no occasion of its own, but checks 8 and 14 still apply to it, and
@@ -757,9 +767,11 @@ first one seen is reported.
 A write error on either write of a completion record halts both rings, sets
 ``STATUS.FATAL`` and ``STATUS.HALTED`` and raises ``IRQ_STATUS.FATAL``. ``CQ_PI`` does not
 advance for that record. Until reset no descriptor is fetched and no record is written.
-Jobs already accepted still run, so their LLR and payload reads and UCI output writes can
-still appear on the bus, and their results wait in the reorder buffers with
-``STATUS.xx_BUSY`` set. An abort requested after the error never drains, so reset is the
+No descriptor or scan read of either ring is first offered after the first cycle in which
+a ``STATUS`` read returns ``HALTED``. Jobs already accepted still run, so their LLR and
+payload reads and UCI output writes can still appear on the bus, and their results wait in
+the reorder buffers with ``STATUS.xx_BUSY`` set. An occasion start whose scan had not ended
+is never processed, and neither are the high-priority jobs behind it. An abort requested after the error never drains, so reset is the
 only way out.
 
 5.5 Store errors and watchdogs
@@ -801,7 +813,11 @@ still reads its whole LLR buffer (and linked buffer) before it completes, so rea
 for it can be issued after the abort request. A job whose LLR read failed has no result
 until its whole buffer has been read, so an abort before then completes it ``ABORTED``.
 The UCI encoder finishes the payload read and output writes that it has already requested,
-a request waiting for the bus included, and requests nothing more. When the ring has no
+a request waiting for the bus included, and requests nothing more. On a bus that takes
+every address and beat at once, with no other transfer waiting, no payload read address of
+the aborted job is offered more than 5 cycles, and no output write address more than 9
+cycles, after the edge that ends the access phase of the abort write. Each wait of the
+read or write arbiter for another transfer adds to these bounds. When the ring has no
 accepted job without a record and none of its descriptor, scan, LLR, payload or output
 transfers is in flight, ``STATUS.xx_DRAINED`` and ``IRQ_STATUS.xx_DRAINED`` are set and
 ``xx_ABORTING`` clears. For a ring with nothing in flight, ``STATUS.xx_DRAINED`` is set at
