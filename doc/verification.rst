@@ -222,6 +222,17 @@ T53   Top level: random jobs with the adaptive      ``top_random_``       Scoreb
 T54   Top level: occasion and carrier-aggregation   ``top_occasion_*_``   At most 61,440 cycles,
       targets with ``QUANT`` 1 on every candidate   ``quant`` (``_s2``,   worst of three seeds
                                                     ``_s3``)
+T55   Top level: UCI jobs stopped in their output   ``top_uci_stop``,     Every burst offered gets
+      writes by an abort, a UCI expiry and a write  ``uci``               all its beats, records vs
+      error, swept over a burst period, and in                            model, drain, next job
+      their payload read                                                  exact, stop bound
+T56   Top level: abort, disable, set-up, occasion   ``top_ring_stop``     No descriptor or scan
+      scan cut by an abort, completion-write error  (``_long``)           read offered after the
+      and aborts after it, on both rings                                  stop, one record each,
+                                                                          no drain after FATAL
+T57   Top level: one-cycle resets with every path   ``top_scl_edges``,    Records vs model with
+      dead in both SCL lists, SCL expiries in       ``scl_short_reset``,  every checker on
+      mid-decode with the next job behind           ``crc_track``
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
