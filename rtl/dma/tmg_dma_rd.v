@@ -341,7 +341,8 @@ module tmg_dma_rd #(
   reg                        s1_last_reg;
   reg     [             3:0] s1_offset_reg;
   reg     [             3:0] s1_last_byte_reg;
-  reg     [             1:0] s1_resp_reg;
+  reg     [  BUF_ADDR_W-1:0] s1_addr_reg;
+  wire    [             1:0] s1_resp;
   reg     [  AXI_DATA_W-1:0] carry_mem        [0:RD_CLIENTS-1];
   reg     [             1:0] err_reg          [0:RD_CLIENTS-1];
   wire                       s1_error;
@@ -371,13 +372,18 @@ module tmg_dma_rd #(
       s1_last_reg      <= op_last[op_client];
       s1_offset_reg    <= op_offset[op_client*4+:4];
       s1_last_byte_reg <= op_last_byte[op_client*4+:4];
-      s1_resp_reg      <= resp_mem[op_read_addr];
+      s1_addr_reg      <= op_read_addr;
     end
   end
 
+  // The response of a beat is read from its registered address, one cycle
+  // after the grant, to keep the round robin out of the read mux. A released
+  // slot takes new data only after a new burst is granted and answered.
+  assign s1_resp = resp_mem[s1_addr_reg];
+
   // The data of a beat that returned an error is dropped and reads as zero.
-  assign s1_error = s1_read_reg && s1_resp_reg[1];
-  assign s1_beat = (s1_read_reg && !s1_resp_reg[1]) ? ram_rdata : {AXI_DATA_W{1'b0}};
+  assign s1_error = s1_read_reg && s1_resp[1];
+  assign s1_beat = (s1_read_reg && !s1_resp[1]) ? ram_rdata : {AXI_DATA_W{1'b0}};
   assign s1_low = (s1_offset_reg == 4'd0) ? s1_beat : carry_mem[s1_client_reg];
   assign s1_joined = {s1_beat, s1_low};
 
@@ -394,7 +400,7 @@ module tmg_dma_rd #(
 
   // First error of the request
   assign s1_err_held = err_reg[s1_client_reg];
-  assign s1_err_next = s1_err_held[1] ? s1_err_held : (s1_error ? s1_resp_reg : AXI_RESP_OKAY);
+  assign s1_err_next = s1_err_held[1] ? s1_err_held : (s1_error ? s1_resp : AXI_RESP_OKAY);
 
   always @(posedge clk) begin
     if (!rst_n) begin
