@@ -75,6 +75,7 @@ help:
 	@echo "cover-points  the cover points of the last make test alone"
 	@echo "synth       synthesis of tmg_top at the ASAP7 slow corner (synth-units: each unit)"
 	@echo "pnr         layout and proof of every unit (PNR_TOP=... for one), from one configuration"
+	@echo "pnr-top-check  paths between the routed units on their timing models, WC and BC"
 	@echo "gate        the synthesized tmg_top from x: known outputs after reset, a short decode"
 	@echo "ci          $(CI_STEPS), logs and times in $(CI_OUT)"
 	@echo "Shipped builds: $(or $(BUILDS),none)"
@@ -424,8 +425,9 @@ synth-%: syn-libraries FORCE
 # ---------------------------------------------------------------------------
 # Layout and equivalence
 # ---------------------------------------------------------------------------
-# make pnr lays out every unit of syn/units.mk in turn (make pnr-units), or
-# the one top named by PNR_TOP. Each layout runs the flow scripts of FLOW_HOME with
+# make pnr lays out every unit of syn/units.mk in turn and then checks the
+# paths between them (make pnr-units), or lays out the one top named by
+# PNR_TOP. Each layout runs the flow scripts of FLOW_HOME with
 # the router of tools/, checks the figures of syn/signoff.tcl at both
 # corners, and proves the routed netlist equal to the RTL of the same build.
 # A unit whose synthesis misses its estimate is still laid out, because the
@@ -454,6 +456,7 @@ pnr-units:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
+	$(MAKE) --no-print-directory pnr-top-check || failed="$$failed pnr-top-check"; \
 	$(PYTHON) syn/pnr_summary.py $(PNR_ROOT) $(PNR_UNITS) > $(PNR_ROOT)/summary.rst; \
 	cat $(PNR_ROOT)/summary.rst; \
 	if [ -n "$$failed" ]; then echo "error: layout or proof failed for$$failed" >&2; exit 1; fi
@@ -501,6 +504,62 @@ equiv-%: syn-libraries FORCE
 	  echo "equivalence_exit $$code" >> $(PNR_ROOT)/$*/summary.txt; \
 	  cat $(PNR_ROOT)/$*/equiv/result.txt; \
 	  exit $$code
+
+# ---------------------------------------------------------------------------
+# Paths between units
+# ---------------------------------------------------------------------------
+# The top is not laid out, so make pnr-top-check times the logic of tmg_top
+# between the routed units, each unit as the timing model that its layout
+# wrote at WC and at BC. The top is built with every define of the reduced
+# layouts at once, which gives the unit ports of the laid-out builds, and
+# the units are empty boxes in its netlist. The check fails on a missing
+# layout or model, an untimed endpoint, or negative setup or hold slack at
+# either corner. Its figures and worst paths go into build/syn/pnr/top_check.
+PNR_CHECK_DIR      := $(PNR_ROOT)/top_check
+PNR_CHECK_TOP      := $(firstword $(subst :, ,$(TOP_BUILD)))
+PNR_CHECK_DEFINES  := $(sort $(foreach unit,$(PNR_UNITS),$(UNIT_DEFINES_$(unit))))
+PNR_CHECK_MODULES  := $(sort $(foreach pair,$(PNR_INSTANCES),$(lastword $(subst :, ,$(pair)))))
+PNR_CHECK_BC_LIBS   = $(subst _SS_,_FF_,$(SYN_CELL_LIBS))
+pnr_model           = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base/$(1)_$(2).lib
+PNR_CHECK_NEEDED   := $(foreach corner,$(PNR_CORNERS),setup_slack_$(corner) hold_slack_$(corner)) \
+                      untimed_endpoints
+
+.PHONY: pnr-top-check
+
+pnr-top-check: syn-libraries
+	@for unit in $(PNR_CHECK_MODULES); do \
+	  for corner in $(PNR_CORNERS); do \
+	    model=$(PNR_ROOT)/$$unit/results/asap7/$$unit/base/$${unit}_$$corner.lib; \
+	    test -f $$model || { echo "error: no timing model $$model, run make pnr PNR_TOP=$$unit" >&2; exit 1; }; \
+	  done; \
+	done
+	@rm -rf $(PNR_CHECK_DIR)
+	@mkdir -p $(PNR_CHECK_DIR)/glue
+	@$(call flatten,$(PNR_CHECK_DIR)/sources.f,$(call syn_list_of,$(PNR_CHECK_TOP)) $(COMMON_LIST))
+	@for define in $(PNR_CHECK_DEFINES); do echo +define+$$define >> $(PNR_CHECK_DIR)/sources.f; done
+	@echo "logic of $(PNR_CHECK_TOP) between the units ($(PNR_CHECK_DEFINES))"
+	@SYNTH_BLACKBOXES="$(PNR_CHECK_MODULES)" \
+	  $(call SYNTH_CMD,$(PNR_CHECK_TOP),$(PNR_CHECK_DIR)/sources.f,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_SDC),$(PNR_CHECK_DIR)/glue) \
+	  > $(PNR_CHECK_DIR)/glue/synth.log 2>&1 || \
+	  { grep -i 'error\|negative\|missing' $(PNR_CHECK_DIR)/glue/synth.log >&2; exit 1; }
+	@echo "timing of the paths between units at $(PNR_CORNERS)"
+	@CHECK_NETLIST=$(abspath $(PNR_CHECK_DIR)/glue/$(PNR_CHECK_TOP).v) CHECK_SDC=$(abspath $(SYN_SDC)) \
+	  CHECK_WC_LIBS="$(SYN_CELL_LIBS) $(foreach unit,$(PNR_CHECK_MODULES),$(abspath $(call pnr_model,$(unit),WC)))" \
+	  CHECK_BC_LIBS="$(PNR_CHECK_BC_LIBS) $(foreach unit,$(PNR_CHECK_MODULES),$(abspath $(call pnr_model,$(unit),BC)))" \
+	  CHECK_UNITS="$(subst :, ,$(PNR_INSTANCES))" CHECK_DIR=$(abspath $(PNR_CHECK_DIR)) \
+	  $(call TIMING_CMD,syn/top_check.tcl) > $(PNR_CHECK_DIR)/timing.log 2>&1; \
+	  echo "timing_exit $$?" >> $(PNR_CHECK_DIR)/check.txt
+	@cat $(PNR_CHECK_DIR)/check.txt
+	@awk -v needed="timing_exit $(PNR_CHECK_NEEDED)" \
+	  'BEGIN { count = split(needed, names, " ") } \
+	   /^missing / { if (NF > 1) { print "error: " $$0 > "/dev/stderr"; failed = 1 } next } \
+	   { value[$$1] = $$2 } \
+	   END { for (item = 1; item <= count; item++) { \
+	           name = names[item]; \
+	           if (!(name in value)) { print "error: no figure " name > "/dev/stderr"; failed = 1 } \
+	           else if (name ~ /slack/ && value[name] < 0) { print "error: " name " is negative" > "/dev/stderr"; failed = 1 } \
+	           else if (name !~ /slack/ && value[name] != 0) { print "error: " name " is not zero" > "/dev/stderr"; failed = 1 } } \
+	         exit failed }' $(PNR_CHECK_DIR)/check.txt
 
 # ---------------------------------------------------------------------------
 # Gate-level run

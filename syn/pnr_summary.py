@@ -81,9 +81,25 @@ def table(rows):
     return "\n".join(lines)
 
 
+def check_figures(root):
+    # Figures of make pnr-top-check, or none where it has not run
+    values = {}
+    check = root / "top_check" / "check.txt"
+    if check.exists():
+        for line in check.read_text().splitlines():
+            name, _, value = line.partition(" ")
+            values[name] = value.strip()
+    names = ["setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC",
+             "untimed_endpoints", "timing_exit"]
+    return "Paths between units (``make pnr-top-check``): " + ", ".join(
+        f"{name} {values.get(name, 'n/a')}" for name in names)
+
+
 def main():
     root = pathlib.Path(sys.argv[1])
     print(table([row(root, unit) for unit in sys.argv[2:]]))
+    print()
+    print(check_figures(root))
 
 
 if __name__ == "__main__":

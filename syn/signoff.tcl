@@ -75,6 +75,16 @@ if {[llength $violations] > 0} {
   lappend figures "router_violations [tcl::mathfunc::max {*}$violations]"
 }
 
+# ===========================================================================
+# Timing models per corner
+# ===========================================================================
+# The check of the paths between units reads these, one Liberty cell of
+# the routed unit a corner, with its clock tree delays inside.
+foreach corner $::env(CORNERS) {
+  write_timing_model -corner $corner -library_name $::env(DESIGN_NAME)_$corner \
+    $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
+}
+
 set channel [open $::env(REPORTS_DIR)/signoff.txt w]
 puts $channel [join $figures "\n"]
 close $channel

@@ -20,6 +20,21 @@ PNR_UNITS = tmg_regs \
             tmg_bp \
             tmg_scl
 
+# Instances of the units in tmg_top, each INSTANCE:UNIT, for the check of
+# the paths between them
+PNR_INSTANCES = u_regs:tmg_regs \
+                u_err:tmg_err \
+                u_llr_store:tmg_llr_store \
+                u_dma:tmg_dma \
+                u_ratercv:tmg_ratercv \
+                u_uci_enc:tmg_uci_enc \
+                u_bsched:tmg_bsched \
+                u_codecon:tmg_codecon \
+                u_cmd:tmg_cmd \
+                u_bp:tmg_bp \
+                u_scl:tmg_scl \
+                u_scl1:tmg_scl
+
 # ===========================================================================
 # Reduced builds
 # ===========================================================================
@@ -40,3 +55,7 @@ UNIT_PARAMETERS_tmg_cmd = HP_ROB_DEPTH=4 NP_ROB_DEPTH=2 OCC_ENTRIES=4 SCAN_READS
 # The fakeram_256x128 macro is 84 um tall, so the store alone gets a core
 # spread wide enough to hold it.
 UNIT_UTILIZATION_tmg_llr_store = 20
+
+# At 45 % the router left 444 spacing violations and shorts in the DMA
+# engine and stopped converging, and at 35 % it routes clean.
+UNIT_UTILIZATION_tmg_dma       = 35
