@@ -80,6 +80,13 @@ if {[info exists ::env(SYNTH_PARAMETERS)]} {
     lappend read_options -parameter $setting
   }
 }
+# SYNTH_BLACKBOXES names modules kept as empty boxes, for a netlist of the
+# logic between them
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend read_options -blackbox $module
+  }
+}
 read_rtl {*}$read_options $sources
 read_sdc $sdc
 

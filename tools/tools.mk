@@ -51,6 +51,10 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(4) $(5) $(SYNTH_THREADS) 
 # The router takes the flow's OpenROAD scripts as they are.
 LAYOUT_EXE := $(shell command -v laypnr)
 
+# $(call TIMING_CMD,SCRIPT) runs an OpenROAD timing script on the router's
+# timer and exits with it.
+TIMING_CMD = $(LAYOUT_EXE) -exit $(1)
+
 # $(call EQUIV_CMD,TOP,FILELIST,NETLIST,STAGES,WORK_DIR,LIBERTY_FILES)
 # Proves NETLIST equal to the RTL of FILELIST (defines included), guided by
 # the synthesis stages, and writes WORK_DIR/result.txt. EQUIV_PARAMETERS
