@@ -17,8 +17,9 @@ rules, whose first version compared the decided word's discrepancy with a fracti
 slot's LLR magnitude, and R18, R22 and R23 fell with that test. R28 was measured on the
 list-capacity rule of R20, which the dead marks replaced. R29 to R34 come from the review of
 the build order of code construction and the BP list mode, R35 to R39 from the review of the
-adaptive LLR quantization, and R40 to R45 from a review of the points that release 1.4 left
-open (R39 also applies to the false-report run of release 1.4). Each fault that held is listed below with its
+adaptive LLR quantization, R40 to R45 from a review of the points that release 1.4 left
+open (R39 also applies to the false-report run of release 1.4), and R46 to R50 from a
+review of release 1.5's stops, checkers and port budgets. Each fault that held is listed below with its
 severity, the fix, and the test or run that covers it. A row without a test says so.
 
 2. Findings
@@ -286,6 +287,35 @@ R45   No top-level load ages a UCI request by   Low       Short SCL jobs queued 
       level runs fail as known issues.                    load of the shortest jobs rate
                                                           recovery paces the builds and no UCI
                                                           request waits behind more than one.
+R46   A UCI job stopped by an abort, its        High      The FIFO is emptied after a stop only   ``top_uci_stop``; ``uci``
+      watchdog or a write error while a burst             when no request waits and no beat is    ``test_stop_meets_write_request``,
+      request waits for the DMA loses that                owed, and nothing is requested from     ``test_stop_meets_read_request``
+      burst's beats from its FIFO, and the                the stop cycle on; checker assertions
+      write channel then waits forever for                for both.
+      them, so no record of either ring is
+      written again.
+R47   Descriptor and scan requests already      High      The register file flags a stopping      ``top_ring_stop`` (``_long``)
+      handed to the DMA are offered on AR                 write in its setup phase, the DMA read
+      after an abort, disable, set-up or                  clients withdraw requests not yet
+      HALTED, so a set-up ring reads its new              offered, and the fetch, tracker,
+      slots with old reads and a descriptor               reorder buffer and scan step back.
+      gets two records.
+R48   An idle ring aborted after a              Medium    ``drain_done`` is masked by the halted  ``top_ring_stop``
+      completion-write error drains, while                state.                                  ``abort_after_fatal_hp``, ``_np``
+      such a ring must never drain.
+R49   Two bound checkers stop legal runs: a     Low       A reset counts as a job start in the    ``top_scl_edges``;
+      one-edge reset after every SCL path                 SCL checker, and the tracker checker    ``scl_short_reset``; ``crc_track``
+      died, and a leaf fold of an ended job               states that a fold meeting a start is
+      meeting the next start after an SCL                 dropped.
+      expiry.
+R50   The unit port budgets (500 ps in, 500 ps  Medium    Budgets of 800 ps in and 1,194 ps out   ``make pnr-top-check``; ``make
+      out) let two unit layouts that each pass            that add up to the cycle less the       pnr``
+      accept a path of almost 3 ns between                setup uncertainty, input minimum 30
+      units, and unit inputs assume a hold of             ps, 300 ps for a path through a unit,
+      50 ps that neighbours hold only to 30               and a check of the top's logic between
+      ps; the top is never laid out, so no                the routed units on their timing
+      check covers these paths.                           models. Paths that fail it are listed
+                                                          in the README.
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)
