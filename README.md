@@ -41,8 +41,8 @@ listed below.
 | Unit | What works |
 |---|---|
 | Register file (`rtl/regs`) | APB4 slave with zero wait states, `PSTRB`, `PSLVERR`, ring registers, SCL engine enables that never hold two zeros, BP thresholds, BP list-mode amplitude, seed and gate, the adaptive mode's target magnitude `QUANT_M`, watchdog limits, error-unit registers, W1C interrupt status and enables |
-| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks (`BP_LIST` above 0 needs a list of four or more), occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, `BP_EXTRA` and `Q_SHIFT` in records and the cache, `QUANT` on the job and in the group key, reorder buffers of 16 and 4 entries, a normal-ring job slot so that a UCI job waiting for the encoder never holds high-priority jobs, two-step record writes to a ring base that the completion writer holds, abort and drain |
-| DMA engine (`rtl/dma`) | AXI4 master, 8 reads in flight, bursts of at most 16 beats split at 4 KB, realignment, four read and two write clients, `SLVERR` and `DECERR` per request |
+| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks (`BP_LIST` above 0 needs a list of four or more), occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, `BP_EXTRA` and `Q_SHIFT` in records and the cache, `QUANT` on the job and in the group key, reorder buffers of 16 and 4 entries, a normal-ring job slot so that a UCI job waiting for the encoder never holds high-priority jobs, two-step record writes to a ring base that the completion writer holds, abort and drain, descriptor and scan reads that stop at the access phase of an abort, disable or set-up and at `HALTED`, no drain after a completion-write error |
+| DMA engine (`rtl/dma`) | AXI4 master, 8 reads in flight, bursts of at most 16 beats split at 4 KB, realignment, four read and two write clients, `SLVERR` and `DECERR` per request, descriptor reads withdrawn when their ring stops before they are offered on AR |
 | Scheduler (`rtl/bsched`) | 8 store slots, BP first for jobs with `BP_EN`, misses to the SCL queue of their ring, two SCL engines on the shared SCL queues (an idle engine first, then the earlier start, then SCL0), BP-off jobs committed at dispatch, SCL table builds first and oldest first, then BP builds, BP list-mode fields with a reload error resumed at its attempt, `QUANT` to rate recovery and the shift kept with each job, commit-once priority with the 8-commit bound counted over both SCL engines, a watchdog per SCL engine with one retry on either engine, retry after an uncorrectable load, empty slots completed without a decode, results taken in turn, abort |
 | Rate recovery (`rtl/ratercv`) | Puncturing, shortening and repetition, 6-bit saturating sums, linked combining, sub-block de-interleaving drain, count of nonzero received LLRs that marks a slot with fewer than K as empty, adaptive mode (`QUANT`: bytes to +-127 and 10-bit sums saturated at +-511 in the same order, magnitude sum per received position, shift s from -2 to +4 chosen by exact comparisons before the drain, gain 2^-s with symmetric rounding at the drain, empty count on the final LLRs) |
 | Channel LLR store (`rtl/llr_store`) | 8 slots in a `fakeram_256x128`, SECDED (104, 96) per row, the drain and three loaders (BP, SCL0, SCL1) served round robin, injection of one or two bit flips |
@@ -50,7 +50,7 @@ listed below.
 | BP engine (`rtl/bp`) | 128 folded scaled min-sum elements, 7-bit messages, round-trip schedule at 2n(ceil(N/256) + 3) cycles an iteration, input shift with symmetric rounding, G-matrix, CRC and flip checker beside the next iteration, a CRC pass counted only for a word that also passed the G-matrix test or is unchanged from the previous iteration and never for the all-zero PBCH word, termination classes, final CRC check, watchdog, list mode (up to three extra attempts on the reloaded slot with a seeded perturbation that leaves punctured and shortened positions alone, started only after an ending that the gate allows) |
 | SCL engines (`rtl/scl`, two instances) | List sizes 1 to 8, 64 PEs per path, pointer memory, Rate-0, Rate-1, repetition and SPC leaves, distributed-CRC dead marks (a killed path keeps its slot and its place in the sorts, so every CRC bit is a test, and the job ends when no path is alive), final CRC recheck, reported metric with the normalizations added back |
 | Sorter, CRC (`rtl/sorter`, `rtl/crc`) | 2-cycle 16-to-8 selection network; CRC24C, CRC11 and CRC6 with each remainder bit a flat XOR under masks picked by the beat length, per-path tracker with the dead marks, final check |
-| UCI encoder (`rtl/uci`) | CRC attach, segmentation with the filler bit, PC bits, polar transform to N = 1,024, sub-block interleaver, bit selection, triangular channel interleaver, 16-byte aligned output with strobes, watchdog |
+| UCI encoder (`rtl/uci`) | CRC attach, segmentation with the filler bit, PC bits, polar transform to N = 1,024, sub-block interleaver, bit selection, triangular channel interleaver, 16-byte aligned output with strobes, watchdog, a stop that finishes every burst already requested, a request waiting for the bus included |
 | Error unit (`rtl/err`) | Saturating counts of corrected and uncorrectable errors, CRC recheck mismatches and watchdog expiries of both SCL engines, first-error capture with the loading engine, injection into the store or the outcome cache |
 
 ## Running the tests
@@ -70,7 +70,11 @@ mutant of the table), `make bler-short`, `make bp-target-short`,
 branch coverage of the unit runs and three top-level runs, and the cover points of
 the top-level runs of `make test`). The steps run side by side where they can. Each
 mutant starts once its own run has passed in `make test`, and the coverage runs start
-beside `make test`, while the cover points wait for its end. `make bp-list-short` is on the
+beside `make test`, while the cover points wait for its end. A test run that carries a known-issue reason in its run file counts as known
+only when every test of it is reported and each failed test failed with the
+miss that the run file names (`known_miss`); any other failure of such a run,
+a time-out or a crash fails `make test` as for any other run
+(`dv/runs/README.rst`). `make bp-list-short` is on the
 known-issue list of `make ci`: it runs and prints its figures, and a miss of only the list
 mode's share of DCIs handed to SCL or its iteration count, which the known issues list, is reported as known
 instead of failing the run; any other failure of it fails the run. Each step's log and wall time are kept
@@ -82,7 +86,7 @@ runs `make ci`.
 
 ## Release
 
-This build is release 1.5 of the block. Release 1.1 added the false-report
+This build is release 1.5 of the block with the fixes below. Release 1.1 added the false-report
 rules and release 1.2 the second SCL engine for carrier aggregation. Release
 1.3 replaces the list capacity of release 1.1 with dead marks: a path killed
 by a distributed-CRC check keeps its slot and competes in every sort by
@@ -111,13 +115,30 @@ completion writer, examines its branch coverage, reaches SCL jobs that end
 with several alive paths and UCI requests aged by SCL builds at the top
 level, and brings CI closer to its half hour.
 
+The fixes of this build mend faults of release 1.5 and add no feature. A UCI job
+stopped by an abort, its watchdog or a write error while a burst request
+waited for the bus no longer hangs the write channel. Descriptor and scan
+reads that the block had prepared but not offered on AR are withdrawn when
+their ring is aborted, disabled or set up, or halted by a completion-write
+error, and a ring aborted after such an error never drains. Two bound
+checkers that stopped legal runs (a one-cycle reset after every SCL path
+died, a leaf fold of an ended SCL job meeting the next start) state the
+rule that holds. The port budgets of the unit layouts now add up to the
+cycle, and `make pnr-top-check` times the paths between units on the routed
+units' timing models. A known-issue run counts as known only when it fails
+by the miss that it names. The fixes are not yet a release: the layouts of
+the DMA engine and the scheduler miss, and the check of the paths between
+units has not passed, as the known issues state.
+
 Every unit of the specification is built and runs at the top level, and the
 sign-off table below gives each check of the release and each target of the
 specification with its figure from this build and the make target that
 measured it. Targets are the specification's. The known issues at the end
-list what is missed or not done, among them the list mode's target of 30 %
-fewer DCIs handed to SCL, the 150 ps margin of the whole top at the layout
-estimate and CI's half hour. None of them is a known data corruption or hang.
+list what is missed or not done, among them the layouts of `tmg_dma` and
+`tmg_bsched` and the check of the paths between units, the list mode's
+target of 30 % fewer DCIs handed to SCL, the 150 ps margin of the whole top
+at the layout estimate and CI's half hour under load. None of them is a
+known data corruption or hang.
 
 ## Results
 
@@ -129,15 +150,16 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 121 runs with 645 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` (last full run below) | `make test` |
+| Test runs, register header test and model self-checks | all pass | 124 runs with 665 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady`, each failing only by the miss that it names (last full run below) | `make test` |
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,460 of 5,480) and 99.2 % of branches (2,251 of 2,267), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of both | `make coverage` |
 | Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
-| Formal proofs (table below) | every task passes, none bounded | every task passes on this build's RTL; in the last full run every task but the three-slot scheduler proof passed, which ran past the 1,800 s task limit of then under the load of `make ci` and passed alone in 221 s (see below); a task now has 3,600 s | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 75 rows: 65 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m73 to m83 were drawn on the lines that this build changed in the command processor, register file, scheduler, SCL engine and rate recovery | `make mutants-ci` (the table's statuses by `make mutants`) |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +3.0 ps at the layout estimate, +8.9 ps between registers; 1,679,646 cells | `make synth` |
-| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | 11 of 11 units pass (5 laid out on this build, 6 from releases 1.4, 1.2 and 1.0 with unchanged RTL) | `make pnr` |
-| Equivalence of each routed netlist to its RTL | proved | 11 of 11 proved | `make pnr` |
-| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 1,114 s, netlist of this build's `make synth`) | `make gate` |
+| Formal proofs (table below) | every task passes, none bounded | every task passes in the last full run (below), each within its 3,600 s task limit | `make formal` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 82 rows: 72 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m91 were drawn on the lines that this build changed in the command processor, DMA engine, register file and UCI encoder, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +2.6 ps at the layout estimate, +68.5 ps between registers; 1,681,939 cells | `make synth` |
+| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | fails: 9 of 11 units pass on this build; `tmg_dma` does not route and `tmg_bsched` misses setup at WC by 1.69 ps (known issues) | `make pnr` |
+| Equivalence of each routed netlist to its RTL | proved | 10 of 10 routed units proved | `make pnr` |
+| Paths between the routed units on their timing models, WC and BC | no negative setup or hold slack | not run on this build (no DMA model); on release 1.5's RTL with these budgets -37.39 ps on `rst_n` into the SCL engines (known issues) | `make pnr-top-check` |
+| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 454 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
@@ -206,6 +228,7 @@ target.
 | BP iteration time, N = 32 to 512 | 2n(ceil(N/256) + 3) cycles | 40, 48, 56, 64 and 90 cycles, each at its bound | `make test SELECT=bp_core` |
 | UCI encode, A = 1,706, N = 1,024, two code blocks, unit run without bus stall | 600 cycles (E = 8,192), 900 (E = 16,383) | 534 and 821 cycles | `make test SELECT=uci` |
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
+| UCI job aborted in its output writes, bus that takes every beat at once: last payload read address and last output write address after the abort's access phase, 125 aborts | 5 and 9 cycles | 5 and 4 cycles | `make test SELECT=top_uci_stop` |
 | BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.87 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 40.95 % and 39.35 %; 8.37 | `make bp-list` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
 | Adaptive quantization near BLER 1e-2, gaps to the float list-8 decoder (mode 0 in parentheses): E = 108 at c = 2, 4, 8 and 16; c = 2 at E = 216 and 864; linked pairs of E = 864 at c = 4 and 16 | none | +0.02, +0.02, +0.03, +0.03 dB (-0.00, -0.01, +0.24, none below 4.0 dB); +0.04 and +0.17 dB (the same); +0.10 and +0.05 dB (+0.10, +0.21) | `make quant` |
@@ -242,22 +265,14 @@ proof. The time of `make formal` is given with the last full run below.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,679,646 cells and
-238,300.4 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,681,939 cells and
+238,254.8 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
 `tools/README.rst`). It passes: the worst slack between registers at ideal
-clocks is +8.9 ps (into `u_uci_enc.wr_addr_reg[38]`), and at the layout
-estimate +3.0 ps. A synthesis of this build before the accumulator change
-failed between registers by 12.3 ps, on the adaptive mode's 10-bit
-read-add-write of the rate-recovery accumulator (row register, 32-row read,
-add, saturation, write). The accumulator now registers the row read and a
-one-hot row select ahead of the add, and forwards a sum to an add of the same
-row that follows at once (the linked buffer's first beat after the primary's
-last), so the unit synthesis of `tmg_ratercv` went from +160.8 to +392.9 ps
-between registers. The SCL paths that held the estimate at +3.6 ps in
-release 1.4 were restructured (hard decisions held in the engine, the final
-selection's payload sources and the table reads registered apart from the set
-select, the store load request from registers), and their leaf and final
-selection paths left the worst list. The synthesis reports give no
+clocks is +68.5 ps, and at the layout estimate +2.6 ps. A synthesis of this
+build before the last DMA change failed between registers by 5.2 ps, from a
+read client's drain count through the drain's round robin and the buffer
+address mux into the 128-entry response array; the response is now read one
+cycle later from a registered address. The synthesis reports give no
 hierarchy, so cells and area per unit are those of the unit layouts below.
 The estimate is reported for the top and for each module that the synthesis
 kept whole, with paths to and from a kept module's ports at its own budgets.
@@ -265,46 +280,52 @@ The five worst paths at the estimate are listed in the following table.
 
 | Path | Slack at the estimate (ps) |
 |---|---|
-| `u_track.check_index_reg[25]` to `u_seq.state_reg[0]` of the kept module `tmg_scl` (CRC check to sequencer) | +3.0 |
-| `u_cmd.u_rob_hp.retire_count_reg[1]` to the outcome cache macro's `ce_in` in `tmg_top` | +5.6 |
-| `crc_reg[20]` to the output `out_crc[3]` of the kept module `tmg_crc_calc` | +9.1 |
-| `request_count_reg[4]` to the output `ld_req_row[4]` of `tmg_scl` (store load request) | +9.1 |
-| `request_count_reg[0]` to `ld_req_row[0]` of `tmg_scl` | +9.7 |
+| `request_count_reg[3]` to the output `ld_req_row[3]` of the kept module `tmg_scl` (store load request) | +2.6 |
+| `g_lane[0].u_pe.g_reg` to `g_lane[5].u_leaf.absolute_reg[119]` of `tmg_scl` (PE to leaf) | +3.6 |
+| `u_scl1.g_lane[0].u_pe.g_reg` to `u_scl1.g_lane[1].u_leaf.absolute_reg[94]` in `tmg_top` | +5.1 |
+| `crc_reg[20]` to the output `out_crc[3]` of the kept module `tmg_crc_calc` | +8.9 |
+| `u_final.pair_reg[19]` to `u_final.rnti_index_reg[0]` of `tmg_scl` (final selection) | +9.0 |
 
 ### Layout
 
 Each unit is synthesized and laid out alone from one configuration
 (`syn/config.mk`, with the unit table `syn/units.mk`) and one SDC
 (`syn/tmg.sdc`), at 491.52 MHz with separate minimum and maximum delays on
-every port. Units up to 40,000 cells are laid out whole. The BP and SCL
-engines are laid out at reduced sizes from the same RTL (the shared
-definitions' `TMG_BP_PES`, `TMG_LIST_MAX` and `TMG_LOG2N_MAX_DEC`), and the
-command processor with reduced reorder buffers and group table and the
-full 48-entry outcome cache on its macro. The two SCL engines are one
-module, laid out once. The UCI encoder has no size parameter and is laid out
-whole. The results are given in the following table (slack in ps, area
-without fill and tap cells). Each row was made by `make pnr PNR_TOP=<unit>`,
-one unit at a time, and no single `make pnr` of all eleven was run. The rows
-of `tmg_regs`, `tmg_bsched`, `tmg_cmd`, `tmg_ratercv` and `tmg_scl`, every
-unit that changed in this build, were laid out on this build's RTL with the
-synthesis at a late derate of 1.10. The rows of `tmg_codecon`, `tmg_bp` and
-`tmg_uci_enc` are from release 1.4, those of `tmg_err` and `tmg_llr_store`
-from release 1.2 (at 1.10) and that of `tmg_dma` from release 1.0 (at
-1.05), and their RTL has not changed since.
+every port. Between units a port has 800 ps of input and 1,194 ps of output
+budget, which add up to the cycle less the setup uncertainty, and an input
+minimum of 30 ps, the hold to which every unit output is held. A path from a
+unit input to a unit output gets 300 ps inside its unit. Units up to 40,000
+cells are laid out whole. The BP and SCL engines are laid out at reduced
+sizes from the same RTL (the shared definitions' `TMG_BP_PES`,
+`TMG_LIST_MAX` and `TMG_LOG2N_MAX_DEC`), and the command processor with
+reduced reorder buffers and group table and the full 48-entry outcome cache
+on its macro. The two SCL engines are one module, laid out once. The UCI
+encoder has no size parameter and is laid out whole. Each layout also
+writes a timing model of the routed unit at WC and BC, and
+`make pnr-top-check` times the top's logic between the units on those
+models (section of the Makefile and `syn/top_check.tcl`).
+
+Every row below was laid out on this build's RTL and budgets by
+`make pnr PNR_TOP=<unit>`, one unit at a time, with the synthesis at a late
+derate of 1.10 (slack in ps, area without fill and tap cells). No single
+`make pnr` of all eleven was run.
 
 | Unit | Build | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router violations | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `tmg_regs` | whole | 2,800 | 321.5 | 491.49 | 22.61 | 543.74 | 21.36 | 0 | 0 | proved |
-| `tmg_err` | whole | 1,151 | 134.1 | 370.42 | 20.55 | 906.79 | 21.15 | 0 | 0 | proved |
-| `tmg_llr_store` | whole | 2,914 | 1,737.0 | 635.77 | 40.52 | 827.46 | 17.27 | 0 | 0 | proved |
-| `tmg_dma` | whole | 25,118 | 3,859.9 | 815.75 | 40.11 | 1,081.47 | 11.09 | 0 | 0 | proved |
-| `tmg_ratercv` | whole | 39,995 | 5,590.5 | 748.65 | 36.87 | 991.19 | 11.97 | 0 | 0 | proved |
-| `tmg_uci_enc` | whole | 82,025 | 11,156.2 | 544.45 | 46.39 | 1,033.63 | 16.29 | 0 | 0 | proved |
-| `tmg_bsched` | whole | 14,493 | 1,815.4 | 465.73 | 28.67 | 738.54 | 23.20 | 0 | 0 | proved |
-| `tmg_codecon` | whole | 28,726 | 3,537.2 | 486.06 | 42.71 | 856.16 | 14.24 | 0 | 0 | proved |
-| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 43,781 | 7,741.2 | 259.90 | 54.27 | 650.37 | 13.22 | 0 | 0 | proved |
-| `tmg_bp` | 32 elements, N up to 128 | 143,061 | 19,761.4 | 595.50 | 34.73 | 996.74 | 8.24 | 0 | 0 | proved |
-| `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 181,435 | 23,973.3 | 417.70 | 51.50 | 954.13 | 16.05 | 0 | 0 | proved |
+| `tmg_regs` | whole | 2,831 | 324.4 | 483.98 | 17.02 | 540.94 | 10.51 | 0 | 0 | proved |
+| `tmg_err` | whole | 1,134 | 135.9 | 110.47 | 8.00 | 209.54 | 3.68 | 0 | 0 | proved |
+| `tmg_llr_store` | whole | 3,007 | 1,739.9 | 74.56 | 47.46 | 192.94 | 15.77 | 0 | 0 | proved |
+| `tmg_dma` | whole | not routed | | | | | | 244 at 35 %, 75 layout faults at 30 % | | |
+| `tmg_ratercv` | whole | 40,638 | 5,636.1 | 146.16 | 36.57 | 320.87 | 9.83 | 0 | 0 | proved |
+| `tmg_uci_enc` | whole | 82,926 | 11,255.3 | 121.65 | 36.86 | 322.60 | 10.15 | 0 | 0 | proved |
+| `tmg_bsched` | whole | 15,187 | 1,888.1 | -1.69 (missed) | 41.86 | 150.52 | 19.42 | 0 | 0 | proved |
+| `tmg_codecon` | whole | 28,891 | 3,555.6 | 99.91 | 46.61 | 205.48 | 15.19 | 0 | 0 | proved |
+| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 46,681 | 7,977.4 | 54.00 | 55.44 | 183.42 | 14.14 | 0 | 0 | proved |
+| `tmg_bp` | 32 elements, N up to 128 | 143,615 | 19,742.6 | 134.08 | 36.20 | 352.43 | 9.97 | 0 | 0 | proved |
+| `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 183,496 | 24,224.1 | 186.73 | 43.57 | 415.72 | 11.43 | 0 | 0 | proved |
+
+The check of the paths between units has not run on these layouts,
+because the DMA engine has no routed model (known issues).
 
 The command processor at its full size was also laid out whole in release
 1.0 (96,209 cells after synthesis, 111,329 routed): setup +149.62 ps and hold
@@ -315,29 +336,23 @@ violation, proved equal to its RTL
 ### Last full run
 
 The last `.ci/run` on a clean clone of this build ran on the 8-core machine
-beside a mutant proof and a short test selection. The RTL has not changed
-since. After it the mutant table got the statuses of the rows drawn in this
-build (the equivalence proofs of m73, m78, m79 and m82, and the run of m76)
-and the new line numbers of m27 and m69, whose text had moved; a formal task
-got 3,600 s; and the model's self-checks of `make test` moved beside its
-simulations. The rows whose status or line changed were run again on their
-own, and the three-slot scheduler proof alone. The steps of the full run are
-given below.
+beside unit layouts. After it only README.md changed. The steps are given
+below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 546 |
-| `make elab` | pass | 21 |
-| `make test`: 121 runs, 645 tests, 707 model self-checks (614 s ahead of the runs), 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed as their known issues state | 2,692 |
-| `make mutants-ci`: 75 rows, 62 killed, 11 survived, 2 errors | failed on m27 and m69 (line moved) and on the rows drawn in this build that were still `planned` then; afterwards m27, m69, m74 to m77, m80, m81 and m83 were each killed by their own runs, and m73, m78, m79 and m82 proved equivalent | 2,867 |
-| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 306 |
-| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 230 |
-| `make bp-list-short` | known issue: the SCL share at E = 216 and 864 and the iteration count at E = 864 missed, every other target met | 238 |
-| `make quant-short` | pass | 595 |
-| `make far-short` | pass | 201 |
-| `make formal`: every task but `bsched_jobs` `prove_slots3`, which timed out at the 1,800 s of then and passed alone afterwards in 221 s | failed | 2,585 |
-| `make coverage`: lines 99.6 %, branches 99.2 %, 232 of 232 cover-point bins | pass | 2,697 |
-| `make ci` | failed on the two steps above | 2,867 |
+| `make lint` | pass | 1,023 |
+| `make elab` | pass | 15 |
+| `make test`: 124 runs, 665 tests, 707 model self-checks, 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed only by the misses that they name | 1,027 |
+| `make mutants-ci`: 82 rows, 72 killed, 10 equivalent or waived | pass | 1,137 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 473 |
+| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 297 |
+| `make bp-list-short` | known issue: the SCL share or the iteration count missed, every other target met | 298 |
+| `make quant-short` | pass | 964 |
+| `make far-short` | pass | 231 |
+| `make formal`: every task | pass | 1,277 |
+| `make coverage`: lines 99.6 %, branches 99.2 %, 232 of 232 cover-point bins | pass | 1,184 |
+| `make ci` | pass | 1,277 |
 
 ## Reference code
 
@@ -357,9 +372,9 @@ check that was not done, with its reason. None is a known data corruption or
 hang.
 
 - The whole top misses the 150 ps margin that the review asked at the layout
-  estimate (review R43). `make synth` passes with +3.0 ps at the estimate and
-  +8.9 ps between registers on this build (+3.6 and +164.3 ps on release
-  1.4). The SCL paths that held the estimate were restructured over two
+  estimate (review R43). `make synth` passes with +2.6 ps at the estimate and
+  +68.5 ps between registers on this build (+3.0 and +8.9 ps on release
+  1.5). The SCL paths that held the estimate were restructured over two
   attempts (+2.4 ps, then +3.1 ps at the estimate), and the worst paths now
   end at the ports of kept modules (`tmg_scl`, `tmg_crc_calc`) or at the
   outcome cache macro. The synthesis times a kept module alone and gives
@@ -367,28 +382,54 @@ hang.
   driven straight from a register reaches at most about +100 ps; the margin
   needs the receiving units to register those ports first, or other
   synthesis settings, and was not reached in this build. Syntheses of nearly
-  equal RTL differed by up to 150 ps, and the margin between registers is
-  now thin (+8.9 ps, a UCI encoder address register). The routed unit
-  layouts are the sign-off, and every unit has positive setup and hold slack
-  at both corners.
-- `make ci` took 2,867 s on 8 cores in the last full run, against the half
-  hour that CI aims at (review R40); release 1.4 took 3,509 s. A mutant now
-  starts once its own run has passed and stops at its first failed test, runs
-  the shortest run that kills it, coverage runs beside `make test` with its
-  models built once, and the model's self-checks run beside the simulations.
-  The work left is about 20,700 job-seconds of simulation, coverage and
-  mutants (measured by step on a loaded machine, not in one clean run), so 8
-  cores need about 43 minutes with nothing dropped; a shorter CI needs fewer
-  or shorter checks, which were kept. The formal step's two longest proofs run
-  past 1,700 s beside the other steps.
-- Hold slack at BC is thin on `tmg_bp` (+8.24 ps), `tmg_dma` (+11.09 ps)
-  and `tmg_ratercv` (+11.97 ps), against 10 ps of hold uncertainty in the
+  equal RTL differed by up to 150 ps. The routed unit layouts are the
+  sign-off (see the layout misses below).
+- `make ci` took 1,277 s on 8 cores in the last full run of this build,
+  within the half hour that CI aims at (review R40), but 2,867 s in release
+  1.5's run on a more loaded machine, so the half hour is not held under
+  load.
+- Hold slack at BC is thin on `tmg_err` (+3.68 ps), `tmg_ratercv` (+9.83 ps),
+  `tmg_bp` (+9.97 ps) and `tmg_uci_enc` (+10.15 ps), against 10 ps of hold uncertainty in the
   SDC. No DRC beyond the router's own count was run, as the kit has no
   sign-off deck. The CRC calculator was
   rewritten twice for synthesis in this build; each version was checked against the release's on every count,
   polynomial and start setting over a basis of remainder and data bits
   (which covers every input, because the update is affine), by simulation
   and not by a proof.
+- The layouts of this build miss in two units, each after two attempts on
+  its RTL. `tmg_dma` does not route: at 35 % utilization the router left 244
+  violations (55 shorts) and at 30 % 75 layout faults, so it has no figures
+  and no timing model (release 1.0's layout at 45 % routed clean under the
+  old budgets). `tmg_bsched` misses setup at WC by 1.69 ps, most likely on
+  the path from `abort_hp` to an SCL result ready, which the new budgets give
+  300 ps inside the unit; a layout of the same RTL with a looser limit on
+  such paths passed at +18.76 ps. `make pnr` therefore fails.
+- The check of the paths between units (`make pnr-top-check`) has not run on
+  this build's layouts, because the DMA engine has no routed timing model.
+  On release 1.5's RTL with this build's budgets it failed setup at WC by
+  37.39 ps on `rst_n` into both SCL engines (a reset path inside the SCL
+  layout of about 1,700 ps after hold repair, plus the top's reset load and
+  the SCL clock tree), with +78.22 ps of hold at WC, +542.14 ps of setup and
+  +33.29 ps of hold at BC, and the worst path between two units +110.29 ps
+  (into `u_scl`'s `ld_req_ready`). The reset path is not mended (a reset
+  register stage at the SCL engines changes when they leave reset, which
+  the scheduler would have to follow). The check leaves out the wires and
+  repeaters between units and the top's clock and reset trees, and it
+  assumes a top clock tree that balances the units' own trees, whose delays
+  differ (57 to 66 ps in `tmg_err`, 253 to 294 ps in `tmg_scl` at WC).
+- The unit syntheses inside `make pnr` miss their estimate on the paths
+  through a unit (the estimate does not follow the 300 ps limit of those
+  paths), so their synthesis step ends with status 2 and the layout decides.
+- Descriptor reads withdrawn from the DMA when a ring stops are proved by no
+  proof: the completion-order harnesses tie the withdrawal to 0, and the
+  DMA unit run drives no stop. `top_ring_stop` checks it at the ports. The
+  withdrawal of scan reads on a disable during a scan, which the scan then
+  issues again, is reached by no run. The bounded check of `cmd_order` and
+  its occasion cover are not run by `make formal`, as before.
+- After a completion-write error, `top_ring_stop` takes a read first offered
+  more than 4 cycles after the error response as a failure, a bound that
+  the specification does not give (it states the rule at the `STATUS` read
+  that returns `HALTED`).
 - The sorter's selection properties are proved at 4 lanes only. At its
   shipped 16 lanes the induction and a depth-4 bounded check ran past 10
   minutes without an answer, so at 16 lanes they are checked by the
@@ -402,7 +443,7 @@ hang.
   the admission step and the leader index from inside `tmg_cmd_admit`, holds
   the completion ring's set-up at 0, and leaves the scan's grouping and the
   cache's contents free, which simulation covers. Its shipped-size task took
-  200 to 1,632 s with the machine's load, against a 1,800 s task limit. Mutant
+  200 to 1,632 s with the machine's load, and 1,162 s in the last full run, against a 3,600 s task limit. Mutant
   m64 was proved equivalent with the equivalence passes of Yosys
   (`equiv_make`, `equiv_simple`, `equiv_induct`), not eqy or mcy: eqy split
   the scheduler into 9,941 partitions, which would take hours, and its
@@ -436,9 +477,10 @@ hang.
   load has no target. In the carrier-aggregation run BP, not SCL, is the
   bottleneck: all eight store slots were held for 82.7 to 85.4 % of the
   occasion (`make occasion-ca`).
-- The list engine of an aborted SCL job runs on until the next job starts,
-  which discards it; no result depends on it, and the sort checker leaves
-  out a sort that ends in that start cycle.
+- The list engine of an aborted or expired SCL job runs on until the next
+  job starts, which discards it; no result depends on it. The sort checker
+  leaves out a sort that ends in that start cycle, and the CRC tracker's
+  checker states that a leaf fold meeting a start is dropped.
 - The UCI encoder forms fewer than 16 coded bits a cycle in the last columns
   of the triangular interleaver (22.6 on average over a block), and after an
   abort it waits for an open table build, up to about 85 cycles. Both figures
@@ -494,9 +536,12 @@ hang.
   occasion with many DCIs for other UEs spends up to four BP passes on each
   of them.
 - The top-level run `top_uci_wait_r30` (a known issue in its run file) never
-  reaches a UCI request aged by two BP builds: code construction takes a UCI
-  request in the first free cycle with no decode request waiting, and every
-  decode build needs its own pass through rate recovery. The order of review
+  reaches a UCI request aged by two BP builds, and fewer than half of its UCI
+  requests wait behind a decode build (6 of 14), which the run also asks of
+  its load: code construction takes a UCI request in the first free cycle
+  with no decode request waiting, and every decode build needs its own pass
+  through rate recovery. Every check of the block in that run passes before
+  these two shortfalls of the load, which its `known_miss` names. The order of review
   R30 is checked by the code-construction and scheduler unit runs
   (`codecon_uci`, `bsched_order`), and every SCL build's wait is checked in
   `top_uci_wait`. The UCI wait of at most seven builds (720 cycles) holds for
