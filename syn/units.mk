@@ -57,5 +57,7 @@ UNIT_PARAMETERS_tmg_cmd = HP_ROB_DEPTH=4 NP_ROB_DEPTH=2 OCC_ENTRIES=4 SCAN_READS
 UNIT_UTILIZATION_tmg_llr_store = 20
 
 # At 45 % the router left 444 spacing violations and shorts in the DMA
-# engine and stopped converging, and at 35 % it routes clean.
+# engine and stopped converging. At 35 % it routed an earlier version of the
+# read clients clean, but not the current RTL (244 violations), and 30 %
+# left 75 faults, so the DMA engine has no routed layout yet.
 UNIT_UTILIZATION_tmg_dma       = 35
