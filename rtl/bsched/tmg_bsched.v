@@ -270,18 +270,29 @@ module tmg_bsched (
   wire    [         SLOT_W-1:0] bp_commit_slot_reg;
   reg                           bp_committed_ready;
 
+  // Abort of the ring of one slot: the slot picks the ring, then the ring's
+  // abort input is taken
+  function slot_aborting;
+    input [SLOT_W-1:0] pick;
+    begin
+      slot_aborting = (ring_reg[pick] == RING_HP) ? abort_hp : abort_np;
+    end
+  endfunction
+
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       hp_mask[slot] = ring_reg[slot] == RING_HP;
       ring_aborting[slot] = hp_mask[slot] ? abort_hp : abort_np;
     end
+    // The abort inputs come late, so a slot's ring is selected first and
+    // the abort of that ring enters last (slot_aborting)
     for (lane = 0; lane < ENGINES; lane = lane + 1) begin
       scl_committed_ready[lane] = !ended_reg[scl_commit_slot[lane*SLOT_W+:SLOT_W]]
                                && filled_reg[scl_commit_slot[lane*SLOT_W+:SLOT_W]]
-                               && !ring_aborting[scl_commit_slot[lane*SLOT_W+:SLOT_W]];
+                               && !slot_aborting(scl_commit_slot[lane*SLOT_W+:SLOT_W]);
     end
     bp_committed_ready = !ended_reg[bp_commit_slot_reg] && filled_reg[bp_commit_slot_reg]
-                      && !ring_aborting[bp_commit_slot_reg];
+                      && !slot_aborting(bp_commit_slot_reg);
   end
 
   // ===========================================================================
@@ -752,7 +763,7 @@ module tmg_bsched (
       assign status_in = scl_res_status[engine*STATUS_W+:STATUS_W];
       assign scl_first_event[engine] = ((status_in == ST_ERR_ECC) || scl_expired[engine])
                                     && !retried_reg[run_slot];
-      assign scl_abort_seen[engine] = aborted_reg[run_slot] || ring_aborting[run_slot];
+      assign scl_abort_seen[engine] = aborted_reg[run_slot] || slot_aborting(run_slot);
       assign scl_claim[engine] = scl_res_valid[engine] && scl_run_valid[engine];
       assign scl_retry[engine] = scl_claim[engine] && scl_first_event[engine]
                               && !scl_abort_seen[engine];
@@ -763,7 +774,7 @@ module tmg_bsched (
       // abort, and so does a first store error or expiry, which would
       // otherwise be retried
       assign aborted = aborted_reg[run_slot]
-                    || (scl_first_event[engine] && ring_aborting[run_slot]);
+                    || (scl_first_event[engine] && slot_aborting(run_slot));
       assign status = aborted ? ST_ABORTED : scl_expired[engine] ? ST_ERR_WATCHDOG : status_in;
       assign found = scl_res_found[engine] && (status_in == ST_OK) && !scl_expired[engine]
                   && !aborted_reg[run_slot];
@@ -809,7 +820,7 @@ module tmg_bsched (
   wire bp_take;
 
   assign bp_first_error = (bp_res_status == ST_ERR_ECC) && !retried_reg[bp_run_slot_reg];
-  assign bp_abort_seen = aborted_reg[bp_run_slot_reg] || ring_aborting[bp_run_slot_reg];
+  assign bp_abort_seen = aborted_reg[bp_run_slot_reg] || slot_aborting(bp_run_slot_reg);
   assign bp_retry = bp_res_valid && bp_run_valid_reg && bp_first_error && !bp_abort_seen;
   assign bp_miss = bp_res_valid && bp_run_valid_reg && (bp_res_status == ST_NOT_FOUND)
                 && !bp_abort_seen;
@@ -956,7 +967,7 @@ module tmg_bsched (
   // which would otherwise be retried, and a miss, which would go on to SCL
   assign bp_aborted = aborted_reg[bp_run_slot_reg]
                    || ((bp_first_error || (bp_res_status == ST_NOT_FOUND))
-                       && ring_aborting[bp_run_slot_reg]);
+                       && slot_aborting(bp_run_slot_reg));
   assign bp_status = bp_aborted ? ST_ABORTED : bp_res_status;
   assign bp_found = bp_res_found && (bp_res_status == ST_OK) && !aborted_reg[bp_run_slot_reg];
   assign bp_rnti_list = rnti_reg[bp_run_slot_reg];
