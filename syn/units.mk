@@ -56,8 +56,7 @@ UNIT_PARAMETERS_tmg_cmd = HP_ROB_DEPTH=4 NP_ROB_DEPTH=2 OCC_ENTRIES=4 SCAN_READS
 # spread wide enough to hold it.
 UNIT_UTILIZATION_tmg_llr_store = 20
 
-# At 45 % the router left 444 spacing violations and shorts in the DMA
-# engine and stopped converging. At 35 % it routed an earlier version of the
-# read clients clean, but not the current RTL (244 violations), and 30 %
-# left 75 faults, so the DMA engine has no routed layout yet.
-UNIT_UTILIZATION_tmg_dma       = 35
+# At 45 % the router left 472 violations in the DMA engine, and at 35 and
+# 30 % it still left 244 and 75 faults, spacing and end-of-line faults on M4
+# lined up in narrow columns; at 25 % it routes clean.
+UNIT_UTILIZATION_tmg_dma       = 25
