@@ -307,10 +307,10 @@ can then reuse its slot at once. On the high-priority ring a fetched descriptor 
 it for processing, which for an occasion start is after the scan has read the whole
 occasion (section 5.3).
 
-A read is issued when it is offered on AR. No descriptor read of a ring is first offered
-after the access phase of a ``CTRL`` write that clears the ring's enable bit or sets its
-abort bit, or of an accepted set-up write of the ring. A read offered by then completes. A
-read that the block had prepared but not yet offered is withdrawn and does not move
+A read is issued when it is offered on AR. No descriptor or scan read of a ring is first
+offered after the access phase of a ``CTRL`` write that clears the ring's enable bit or sets
+its abort bit, or of an accepted set-up write of the ring. A read offered by then completes.
+A read that the block had prepared but not yet offered is withdrawn and does not move
 ``CI``, so when the ring is enabled again without a set-up, that descriptor is read again
 in ring order.
 
@@ -739,8 +739,9 @@ next such write. When a ring is aborted, a follower whose leader has a decode ou
 completes from it; every other follower without a result completes ``ABORTED``. Abort and
 ring set-up end any scan in progress, and the candidates fetched after it are ungrouped. No
 scan read is first offered after the access phase of that write. Clearing the enable bit
-alone does not end a scan, because its occasion start is already accepted and holds
-``CI`` at its slot, so the scan goes on reading slots that firmware cannot have reused.
+alone pauses a scan without ending it, because its occasion start is already accepted and
+holds ``CI`` at its slot. No scan read is first offered after the access phase of that
+write, and the scan reads the rest of the occasion once the ring is enabled again.
 
 A descriptor inside an occasion can carry its own ``OCC_START``. It is a member of that
 occasion and starts no occasion of its own, but checks 8 and 14 still apply to it, and

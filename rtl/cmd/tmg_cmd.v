@@ -239,17 +239,16 @@ module tmg_cmd (
   // ===========================================================================
   // Descriptor fetch
   // ===========================================================================
-  // A ring's descriptor fetches stop while it does not run or the block is
-  // halted. The scan stops on abort, set-up and halt, and goes on while its
-  // ring is only disabled, because its occasion start is an accepted job.
+  // A ring's descriptor fetches and scan reads stop while it does not run or
+  // the block is halted. Abort, set-up and halt also end the scan, while a
+  // disable only pauses it, because its occasion start is an accepted job.
   // The inputs are registers, and the run bit and the set-up flag rise in
   // the access phase of the write that stops the ring, so no read of the
   // ring reaches the AR register at the edge where the stop takes effect.
-  // The shared high-priority client withdraws the reads that it holds in
-  // the first cycle of a fetch stop, the scan's among them. The scan drops
-  // its raised request in that cycle too, so that it issues its reads again
-  // in ring order.
-  reg                     hp_stop_reg;
+  // The shared high-priority client withdraws the reads that it holds while
+  // the stop is high, the scan's among them. The scan drops its raised
+  // request then too, so that it issues its reads again in ring order once
+  // the ring runs.
   wire [             1:0] ring_stop;
   wire                    scan_stop;
   wire                    hp_client_stop;
@@ -276,16 +275,8 @@ module tmg_cmd (
 
   assign ring_stop = {!np_run || halted, !hp_run || halted};
   assign scan_stop = ring_aborting[0] || hp_setup_ahead || hp_setup_pulse || halted;
-  assign hp_client_stop = (ring_stop[0] && !hp_stop_reg) || scan_stop;
+  assign hp_client_stop = ring_stop[0] || scan_stop;
   assign desc_rd_stop = {ring_stop[1], hp_client_stop};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hp_stop_reg <= 1'b1;
-    end else begin
-      hp_stop_reg <= ring_stop[0];
-    end
-  end
 
   tmg_cmd_fetch #(
       .ENTRIES    (HP_ROB_DEPTH),
