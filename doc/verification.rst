@@ -233,6 +233,12 @@ T56   Top level: abort, disable, set-up, occasion   ``top_ring_stop``     No des
 T57   Top level: one-cycle resets with every path   ``top_scl_edges``,    Records vs model with
       dead in both SCL lists, SCL expiries in       ``scl_short_reset``,  every checker on
       mid-decode with the next job behind           ``crc_track``
+T58   Top level: an occasion scan paused by a       ``top_scan_disable``  No descriptor or scan
+      ring disable 0 to 60 cycles after the start                         read offered while
+      read or 0 to 24 after the first scan read,                          disabled, each slot
+      enabled again 0 to 200 cycles later                                 read and scanned once,
+                                                                          CI held until the scan
+                                                                          ends, records vs model
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
