@@ -214,7 +214,8 @@ def tie_handshake(text, span):
 
 
 def drop_term(text, span):
-    operand = r"[!~]?([\w']+(\[[^\]]*\])?|\([^()]*\)|\{[^{}]*\})"
+    # A name may carry an index or the arguments of a function call
+    operand = r"[!~]?([\w']+(\[[^\]]*\]|\([^()]*\))?|\([^()]*\)|\{[^{}]*\})"
     return in_span(text, span, r"\s(&&|\|\||&|\|)\s" + operand, lambda m: "")
 
 

@@ -152,6 +152,47 @@ async def test_abort_with_result_waiting(dut):
 
 
 @cocotb.test()
+async def test_abort_meets_first_store_error(dut):
+    """Abort in the cycle in which an SCL engine offers a first store error:
+    the result reports the abort from that engine, and the job is not retried."""
+    bench = Bench(dut, seed=12, watchdog_cycles=60000)
+    await bench.start()
+    rng = random.Random(12)
+    met = 0
+    for trial in range(6):
+        first = 100 * trial
+        jobs = [make_job(rng, first + index, RING_HP, {"ok": 1}) for index in range(4)]
+        for job in jobs:
+            job.passes[0].scl = "ecc"
+            job.passes[0].scl_cycles = rng.choice([15, 60])
+            job.passes[1].scl = "ok"
+            bench.add(job)
+
+        # an engine whose first store error is offered at the next step
+        def due():
+            for engine in bench.scl_engines:
+                job = engine.job
+                if (job is not None and job.pass_index == 0 and engine.result is None
+                        and engine.result_at == bench.cycle + 1):
+                    return engine
+            return None
+
+        while due() is None:
+            await bench.step()
+        engine = due()
+        target = engine.job
+        bench.set_abort(RING_HP, True)
+        while any(job.ring == RING_HP for job in bench.outstanding.values()):
+            await bench.step()
+        bench.set_abort(RING_HP, False)
+        await bench.run()
+        assert target.result["status"] == ST_ABORTED and target.result["engine"] == engine.code
+        assert target.result["retried"] == 0 and len(target.dispatches) == 1
+        met += 1
+    assert met == 6
+
+
+@cocotb.test()
 async def test_abort_with_start_offered(dut):
     """Abort while a job's start is offered to busy rate recovery: the offer
     is taken, and the job reports ABORTED only after its done."""
