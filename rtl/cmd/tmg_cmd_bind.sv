@@ -91,7 +91,8 @@ bind tmg_cmd_fetch tmg_cmd_fetch_chk #(
     .ENTRIES    (ENTRIES),
     .HOLD_STARTS(HOLD_STARTS),
     .RING_IDX_W (RING_IDX_W),
-    .LEVEL_W    (LEVEL_W)
+    .LEVEL_W    (LEVEL_W),
+    .ADDR_W     (ADDR_W)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -105,7 +106,15 @@ bind tmg_cmd_fetch tmg_cmd_fetch_chk #(
     .hold_pop     (hold_pop),
     .start_taken  (start_taken),
     .held_count   (held_count_reg),
-    .skip_count   (skip_count_reg)
+    .skip_count   (skip_count_reg),
+    .enable       (enable),
+    .aborting     (aborting),
+    .halted       (halted),
+    .stop         (stop),
+    .rob_reserve  (rob_reserve),
+    .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req_addr  (rd_req_addr)
 );
 
 bind tmg_cmd_rob tmg_cmd_rob_chk #(

@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// tmg_cmd_fetch_chk.sv : consumer index and occasion hold assertions
+// tmg_cmd_fetch_chk.sv : consumer index, hold and stop assertions
 // ---------------------------------------------------------------------------
 `include "tmg_chk.svh"
 
@@ -7,7 +7,8 @@ module tmg_cmd_fetch_chk #(
     parameter int ENTRIES     = 16,
     parameter int HOLD_STARTS = 0,
     parameter int RING_IDX_W  = 10,
-    parameter int LEVEL_W     = 5
+    parameter int LEVEL_W     = 5,
+    parameter int ADDR_W      = 40
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -21,7 +22,15 @@ module tmg_cmd_fetch_chk #(
     input logic                  hold_pop,
     input logic                  start_taken,
     input logic [   LEVEL_W-1:0] held_count,
-    input logic [   LEVEL_W-1:0] skip_count
+    input logic [   LEVEL_W-1:0] skip_count,
+    input logic                  enable,
+    input logic                  aborting,
+    input logic                  halted,
+    input logic                  stop,
+    input logic                  rob_reserve,
+    input logic                  rd_req_valid,
+    input logic                  rd_req_ready,
+    input logic [    ADDR_W-1:0] rd_req_addr
 );
 
   `TMG_CHK_ARMED(clk, rst_n)
@@ -68,5 +77,19 @@ module tmg_cmd_fetch_chk #(
   a_ci_forward :
   assert property (rst_n && steady_past_reg && !setup_pulse |->
       ci_step <= (RING_IDX_W + 1)'(ENTRIES));
+
+  // ===========================================================================
+  // Requests and stops
+  // ===========================================================================
+  a_stop_quiet :
+  assert property (rst_n && stop |-> !rd_req_valid && !rob_reserve);
+
+  a_reserve_runs :
+  assert property (rst_n && rob_reserve |-> enable && !aborting && !halted && !stop);
+
+  // A raised request is held until it is taken or withdrawn by a stop
+  a_req_held :
+  assert property (rst_n && rd_req_valid && !rd_req_ready ##1 rst_n && !stop |->
+      rd_req_valid && $stable(rd_req_addr));
 
 endmodule
