@@ -315,8 +315,10 @@ R50   The unit port budgets (500 ps in, 500 ps  Medium    Budgets of 800 ps in a
       units, and unit inputs assume a hold of             ps, 300 ps for a path through a unit,
       50 ps that neighbours hold only to 30               and a check of the top's logic between
       ps; the top is never laid out, so no                the routed units on their timing
-      check covers these paths.                           models. Paths that fail it are listed
-                                                          in the README.
+      check covers these paths.                           models. The scheduler takes a slot's
+                                                          ring before its abort input, so that
+                                                          its path to a result ready fits the
+                                                          300 ps.
 S1    Two grouped candidates list 0x1234 and    High      The cache stores the unfiltered group   ``front_cmd_occ``
       0xFFFF and the DCI carries 0xFFFF;                  outcome; every member's record, the     ``test_grouping`` (own-list
       filtering the leader's outcome before               leader's too, is filtered against its   filter)

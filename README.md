@@ -86,9 +86,9 @@ runs `make ci`.
 
 ## Release
 
-This build is release 1.5 of the block with the fixes below. Release 1.1 added the false-report
-rules and release 1.2 the second SCL engine for carrier aggregation. Release
-1.3 replaces the list capacity of release 1.1 with dead marks: a path killed
+This build is release 1.5.1, release 1.5 with the fixes below. Release 1.1
+added the false-report rules and release 1.2 the second SCL engine for
+carrier aggregation. Release 1.3 replaces the list capacity of release 1.1 with dead marks: a path killed
 by a distributed-CRC check keeps its slot and competes in every sort by
 metric, only an alive path is chosen, and a job ends as not found when no
 path in the list is alive. With them the BLER target is met. It also bounds
@@ -120,22 +120,23 @@ stopped by an abort, its watchdog or a write error while a burst request
 waited for the bus no longer hangs the write channel. Descriptor and scan
 reads that the block had prepared but not offered on AR are withdrawn when
 their ring is aborted, disabled or set up, or halted by a completion-write
-error, and a ring aborted after such an error never drains. Two bound
+error, a disable pauses an occasion scan until the ring is enabled again,
+and a ring aborted after such an error never drains. Two bound
 checkers that stopped legal runs (a one-cycle reset after every SCL path
 died, a leaf fold of an ended SCL job meeting the next start) state the
 rule that holds. The port budgets of the unit layouts now add up to the
 cycle, and `make pnr-top-check` times the paths between units on the routed
-units' timing models. A known-issue run counts as known only when it fails
-by the miss that it names. The fixes are not yet a release: the layouts of
-the DMA engine and the scheduler miss, and the check of the paths between
-units has not passed, as the known issues state.
+units' timing models. The scheduler's abort inputs reach a result ready
+through fewer gates, and the DMA engine is laid out at 25 % utilization, so
+every unit layout and the check of the paths between them pass. A
+known-issue run counts as known only when it fails by the miss that it
+names.
 
 Every unit of the specification is built and runs at the top level, and the
 sign-off table below gives each check of the release and each target of the
 specification with its figure from this build and the make target that
 measured it. Targets are the specification's. The known issues at the end
-list what is missed or not done, among them the layouts of `tmg_dma` and
-`tmg_bsched` and the check of the paths between units, the list mode's
+list what is missed or not done, among them the list mode's
 target of 30 % fewer DCIs handed to SCL, the 150 ps margin of the whole top
 at the layout estimate and CI's half hour under load. None of them is a
 known data corruption or hang.
@@ -154,12 +155,12 @@ The checks and targets are given in the following table.
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,460 of 5,480) and 99.2 % of branches (2,251 of 2,267), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of both | `make coverage` |
 | Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes in the last full run (below), each within its 3,600 s task limit | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 82 rows: 72 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m91 were drawn on the lines that this build changed in the command processor, DMA engine, register file and UCI encoder, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +2.6 ps at the layout estimate, +68.5 ps between registers; 1,681,939 cells | `make synth` |
-| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | fails: 9 of 11 units pass on this build; `tmg_dma` does not route and `tmg_bsched` misses setup at WC by 1.69 ps (known issues) | `make pnr` |
-| Equivalence of each routed netlist to its RTL | proved | 10 of 10 routed units proved | `make pnr` |
-| Paths between the routed units on their timing models, WC and BC | no negative setup or hold slack | not run on this build (no DMA model); on release 1.5's RTL with these budgets -37.39 ps on `rst_n` into the SCL engines (known issues) | `make pnr-top-check` |
-| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 454 s, netlist of this build's `make synth`) | `make gate` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 85 rows: 75 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m94 were drawn on the lines that this build changed in the command processor, DMA engine, register file, UCI encoder and scheduler, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +2.6 ps at the layout estimate, +38.8 ps between registers; 1,682,881 cells | `make synth` |
+| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | passes: 11 of 11 units, worst setup +27.50 ps at WC (`tmg_cmd`), worst hold +3.68 ps at BC (`tmg_err`) | `make pnr` |
+| Equivalence of each routed netlist to its RTL | proved | 11 of 11 routed units proved | `make pnr` |
+| Paths between the routed units on their timing models, WC and BC | no negative setup or hold slack | passes: setup +18.11 ps and hold +86.97 ps at WC, setup +540.83 ps and hold +33.09 ps at BC, no untimed endpoint | `make pnr-top-check` |
+| Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 385 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
 | SCL latency, N = 512, K = 164, L = 8, BP off, from the last LLR row written to the store to the SCL result, top level | at most 1,200 cycles | 921 cycles | `make scl-latency` |
@@ -248,12 +249,15 @@ target.
 
 The properties and their methods are given in the following table. Each is
 also a concurrent assertion in its unit's bound checker, which runs in every
-simulation, except the engine release bound of the scheduler.
+simulation, except the engine release bound of the scheduler and the
+fetch's order and count properties, which need the read client's count of
+held requests.
 
 | Property | Size | Method | Result |
 |---|---|---|---|
 | SCL pointer memory: no live path reads a block rewritten after its pointer was set | 4 paths, 3 stages | k-induction, depth 8 | proved |
 | Completion order at the reorder buffers, the high-priority admission and the completion writer, with the fetch, checks, scan and cache as free inputs: consecutive sequence numbers per ring, one record per dispatched entry once its outcome is in, each record with its own entry's tag, status and fields (result, ABORTED, check status, a follower's copied outcome with its `Q_SHIFT`, member filter), phase write after the body | reorder buffers 2 + 2, 4 + 2 and the shipped 16 + 4 | k-induction, depth 2; covers reach follower, aborted, filtered and out-of-order records | proved |
+| Descriptor fetch with a read client that withdraws unoffered requests at a stop (normal-ring build, no occasion holds): requests in ring order from CI below PI, completions with consecutive indices from CI across withdrawals, re-enables and set-ups, tracker level and reorder reservations equal to the reads still owed, nothing raised while stopped | trackers of 2, 4 and 16, rings of 2 to 6 slots (2 to 18 with 16) | k-induction, depth 4 (depth 2 with 16); cover reaches withdrawals of one and two requests and their re-read | proved |
 | Sorter: first stage and output valid | 16 lanes, 10-bit metrics | k-induction, depth 1 | proved |
 | Sorter keeps the L smallest valid lanes by (metric, lane), in order | 4 lanes, 10-bit metrics, L up to 8 | k-induction, depth 1 | proved |
 | Scheduler with BP and two SCL engines: one result per job, nothing lost, a slot released only after its result, each engine's watchdog exactly at its limit, each engine released within its bound, results taken in turn, the engine choice rule with `SCL_EN` free, a record's `BP_EXTRA` equal to that of the BP result that resolved or missed its job, BP offered its job's `BP_LIST` and a retried pass resumed at the attempt whose reload failed, rate recovery offered its job's `QUANT`, and a record's `Q_SHIFT` that of its job's last rate recovery when `OK` or `NOT_FOUND` and 0 otherwise | 2 slots and 3 slots | k-induction, depth 16 | proved |
@@ -265,15 +269,14 @@ proof. The time of `make formal` is given with the last full run below.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,681,939 cells and
-238,254.8 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,682,881 cells and
+238,597.4 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
 `tools/README.rst`). It passes: the worst slack between registers at ideal
-clocks is +68.5 ps, and at the layout estimate +2.6 ps. A synthesis of this
-build before the last DMA change failed between registers by 5.2 ps, from a
-read client's drain count through the drain's round robin and the buffer
-address mux into the 128-entry response array; the response is now read one
-cycle later from a registered address. The synthesis reports give no
-hierarchy, so cells and area per unit are those of the unit layouts below.
+clocks is +38.8 ps, and at the layout estimate +2.6 ps. The slack between
+registers was +68.5 ps and +50.5 ps in two earlier syntheses of this build,
+before the scheduler's and the command processor's last changes. The
+synthesis reports give no hierarchy, so cells and area per unit are those of
+the unit layouts below.
 The estimate is reported for the top and for each module that the synthesis
 kept whole, with paths to and from a kept module's ports at its own budgets.
 The five worst paths at the estimate are listed in the following table.
@@ -303,29 +306,36 @@ on its macro. The two SCL engines are one module, laid out once. The UCI
 encoder has no size parameter and is laid out whole. Each layout also
 writes a timing model of the routed unit at WC and BC, and
 `make pnr-top-check` times the top's logic between the units on those
-models (section of the Makefile and `syn/top_check.tcl`).
+models (section of the Makefile and `syn/top_check.tcl`). The DMA engine is
+laid out at 25 % utilization, because at 30 to 45 % the router left
+spacing faults on M4.
 
-Every row below was laid out on this build's RTL and budgets by
-`make pnr PNR_TOP=<unit>`, one unit at a time, with the synthesis at a late
-derate of 1.10 (slack in ps, area without fill and tap cells). No single
-`make pnr` of all eleven was run.
+The rows below come from one `make pnr` of all eleven units on this build,
+with the synthesis at a late derate of 1.10 (slack in ps, area without fill
+and tap cells). The command processor changed after that run, so its row is
+from `make pnr PNR_TOP=tmg_cmd` on the final RTL, after which
+`make pnr-top-check` ran again on all eleven layouts. The command
+processor's proof treats an x of its RTL as any value, as `tools/README.rst`
+describes.
 
 | Unit | Build | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router violations | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `tmg_regs` | whole | 2,831 | 324.4 | 483.98 | 17.02 | 540.94 | 10.51 | 0 | 0 | proved |
 | `tmg_err` | whole | 1,134 | 135.9 | 110.47 | 8.00 | 209.54 | 3.68 | 0 | 0 | proved |
 | `tmg_llr_store` | whole | 3,007 | 1,739.9 | 74.56 | 47.46 | 192.94 | 15.77 | 0 | 0 | proved |
-| `tmg_dma` | whole | not routed | | | | | | 244 at 35 %, 75 layout faults at 30 % | | |
+| `tmg_dma` | whole, 25 % utilization | 27,287 | 4,011.6 | 224.59 | 48.35 | 263.39 | 12.32 | 0 | 0 | proved |
 | `tmg_ratercv` | whole | 40,638 | 5,636.1 | 146.16 | 36.57 | 320.87 | 9.83 | 0 | 0 | proved |
 | `tmg_uci_enc` | whole | 82,926 | 11,255.3 | 121.65 | 36.86 | 322.60 | 10.15 | 0 | 0 | proved |
-| `tmg_bsched` | whole | 15,187 | 1,888.1 | -1.69 (missed) | 41.86 | 150.52 | 19.42 | 0 | 0 | proved |
+| `tmg_bsched` | whole | 15,080 | 1,880.6 | 29.66 | 38.52 | 169.52 | 15.95 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,891 | 3,555.6 | 99.91 | 46.61 | 205.48 | 15.19 | 0 | 0 | proved |
-| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 46,681 | 7,977.4 | 54.00 | 55.44 | 183.42 | 14.14 | 0 | 0 | proved |
+| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 46,751 | 7,880.4 | 27.50 | 49.87 | 168.88 | 14.05 | 0 | 0 | proved (x as any value) |
 | `tmg_bp` | 32 elements, N up to 128 | 143,615 | 19,742.6 | 134.08 | 36.20 | 352.43 | 9.97 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 183,496 | 24,224.1 | 186.73 | 43.57 | 415.72 | 11.43 | 0 | 0 | proved |
 
-The check of the paths between units has not run on these layouts,
-because the DMA engine has no routed model (known issues).
+The check of the paths between units passes at both corners. Its worst
+setup path at WC is `rst_n` into both SCL engines (+18.11 ps), ahead of
+`rst_n` into the BP engine (+28.42 ps) and the BP engine's `ld_req_ready`
+(+184.09 ps). Its worst hold is +33.09 ps at BC.
 
 The command processor at its full size was also laid out whole in release
 1.0 (96,209 cells after synthesis, 111,329 routed): setup +149.62 ps and hold
@@ -396,36 +406,28 @@ hang.
   polynomial and start setting over a basis of remainder and data bits
   (which covers every input, because the update is affine), by simulation
   and not by a proof.
-- The layouts of this build miss in two units, each after two attempts on
-  its RTL. `tmg_dma` does not route: at 35 % utilization the router left 244
-  violations (55 shorts) and at 30 % 75 layout faults, so it has no figures
-  and no timing model (release 1.0's layout at 45 % routed clean under the
-  old budgets). `tmg_bsched` misses setup at WC by 1.69 ps, most likely on
-  the path from `abort_hp` to an SCL result ready, which the new budgets give
-  300 ps inside the unit; a layout of the same RTL with a looser limit on
-  such paths passed at +18.76 ps. `make pnr` therefore fails.
-- The check of the paths between units (`make pnr-top-check`) has not run on
-  this build's layouts, because the DMA engine has no routed timing model.
-  On release 1.5's RTL with this build's budgets it failed setup at WC by
-  37.39 ps on `rst_n` into both SCL engines (a reset path inside the SCL
-  layout of about 1,700 ps after hold repair, plus the top's reset load and
-  the SCL clock tree), with +78.22 ps of hold at WC, +542.14 ps of setup and
-  +33.29 ps of hold at BC, and the worst path between two units +110.29 ps
-  (into `u_scl`'s `ld_req_ready`). The reset path is not mended (a reset
-  register stage at the SCL engines changes when they leave reset, which
-  the scheduler would have to follow). The check leaves out the wires and
-  repeaters between units and the top's clock and reset trees, and it
-  assumes a top clock tree that balances the units' own trees, whose delays
-  differ (57 to 66 ps in `tmg_err`, 253 to 294 ps in `tmg_scl` at WC).
-- The unit syntheses inside `make pnr` miss their estimate on the paths
-  through a unit (the estimate does not follow the 300 ps limit of those
-  paths), so their synthesis step ends with status 2 and the layout decides.
-- Descriptor reads withdrawn from the DMA when a ring stops are proved by no
-  proof: the completion-order harnesses tie the withdrawal to 0, and the
-  DMA unit run drives no stop. `top_ring_stop` checks it at the ports. The
-  withdrawal of scan reads on a disable during a scan, which the scan then
-  issues again, is reached by no run. The bounded check of `cmd_order` and
-  its occasion cover are not run by `make formal`, as before.
+- The check of the paths between units (`make pnr-top-check`) leaves out the
+  wires and repeaters between units and the top's clock and reset trees. It
+  clocks every unit's clock port at the same time, so the units' own tree
+  delays (57 to 66 ps in `tmg_err`, 253 to 294 ps in `tmg_scl` at WC) count
+  as skew between units, and it times `rst_n` from the top's port with the
+  reset budget of the SDC. Its worst setup path, `rst_n` into the SCL
+  engines at +18.11 ps, leaves little room for the reset tree of a real top.
+- The command processor's synthesis inside `make pnr` misses its estimate by
+  7.40 ps (the estimate does not follow the 300 ps limit of the paths through
+  a unit), so its synthesis step ends with status 2 and the layout decides.
+- The proof of the descriptor fetch with withdrawn reads (`fetch_withdraw`)
+  covers the normal ring's build only: the high-priority ring's occasion
+  holds, the scan's share of the shared read client and a set-up that
+  changes the base or size are outside it, and its client model follows the
+  read client's stop rule in the unit description, which is not itself
+  proved on the DMA engine. It assumes that the client is
+  stopped only while the fetch is, which was traced through the command
+  processor and register file and is not proved. The completion-order
+  harnesses still tie the withdrawal to 0, and the DMA unit run drives no
+  stop; `top_ring_stop` and `top_scan_disable` check withdrawal at the
+  ports. The bounded check of `cmd_order` and its occasion cover are not
+  run by `make formal`, as before.
 - After a completion-write error, `top_ring_stop` takes a read first offered
   more than 4 cycles after the error response as a failure, a bound that
   the specification does not give (it states the rule at the `STATUS` read
