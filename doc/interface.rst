@@ -738,10 +738,12 @@ a decode outcome writes the cache, and an ``ECC_INJECT`` armed for the cache is 
 next such write. When a ring is aborted, a follower whose leader has a decode outcome
 completes from it; every other follower without a result completes ``ABORTED``. Abort and
 ring set-up end any scan in progress, and the candidates fetched after it are ungrouped. No
-scan read is first offered after the access phase of that write. Clearing the enable bit
-alone pauses a scan without ending it, because its occasion start is already accepted and
-holds ``CI`` at its slot. No scan read is first offered after the access phase of that
-write, and the scan reads the rest of the occasion once the ring is enabled again.
+scan read is first offered after the access phase of that write. An ``OCC_START``
+descriptor fetched before a ring set-up starts no scan when the block takes it, because
+firmware may have reused its occasion's slots, so its occasion is ungrouped too. Clearing
+the enable bit alone pauses a scan without ending it, because its occasion start is already
+accepted and holds ``CI`` at its slot. No scan read is first offered after the access phase
+of that write, and the scan reads the rest of the occasion once the ring is enabled again.
 
 A descriptor inside an occasion can carry its own ``OCC_START``. It is a member of that
 occasion and starts no occasion of its own, but checks 8 and 14 still apply to it, and

@@ -272,6 +272,7 @@ module tmg_cmd (
   wire                    hp_fetch_rsp_valid;
   wire                    hp_fetch_rsp_ready;
   wire                    admit_start_taken;
+  wire                    admit_start_stale;
 
   assign ring_stop = {!np_run || halted, !hp_run || halted};
   assign scan_stop = ring_aborting[0] || hp_setup_ahead || hp_setup_pulse || halted;
@@ -295,6 +296,7 @@ module tmg_cmd (
       .withdrawn       (hp_fetch_withdrawn),
       .ci              (hp_ci),
       .start_taken     (admit_start_taken),
+      .start_stale     (admit_start_stale),
       .rob_free        (rob_free[0]),
       .rob_reserve     (rob_reserve[0]),
       .rob_cancel      (rob_cancel[1:0]),
@@ -334,6 +336,7 @@ module tmg_cmd (
       .withdrawn       (desc_rd_withdrawn[3:2]),
       .ci              (np_ci),
       .start_taken     (1'b0),
+      .start_stale     (),
       .rob_free        (rob_free[1]),
       .rob_reserve     (rob_reserve[1]),
       .rob_cancel      (rob_cancel[3:2]),
@@ -707,6 +710,7 @@ module tmg_cmd (
       .dispatch_job_data  (checked_job_data),
       .dispatch_ready     (admit_dispatch_ready),
       .start_taken        (admit_start_taken),
+      .start_stale        (admit_start_stale),
       .scan_start_valid   (scan_start_valid),
       .scan_start_index   (scan_start_index),
       .scan_start_count   (scan_start_count),

@@ -15,6 +15,7 @@ module tmg_cmd_admit (
     dispatch_job_data,
     dispatch_ready,
     start_taken,
+    start_stale,
     scan_start_valid,
     scan_start_index,
     scan_start_count,
@@ -145,6 +146,7 @@ module tmg_cmd_admit (
   input wire [JOB_W-1:0] dispatch_job_data;
   output wire dispatch_ready;
   output wire start_taken;
+  input wire start_stale;
 
   // Occasion scan
   output wire scan_start_valid;
@@ -349,7 +351,11 @@ module tmg_cmd_admit (
   assign leader_sum = {1'b0, occasion_index_reg} + {{(RING_SIZE_W - OCC_W) {1'b0}}, leader_reg};
   assign leader_index = (leader_sum >= size) ? leader_sum[RING_IDX_W-1:0] - size[RING_IDX_W-1:0] :
       leader_sum[RING_IDX_W-1:0];
-  assign starts_occasion = !in_occasion_reg && item_job && item_occ_start && !aborting;
+  // A start fetched before a ring set-up may name slots that firmware has
+  // reused since, so it is admitted without a scan and its occasion is not
+  // grouped
+  assign starts_occasion = !in_occasion_reg && item_job && item_occ_start && !aborting &&
+      !start_stale;
   assign fallback_sent = (admit_state_reg == ADMIT_FALLBACK_SEND) && send_ready;
   assign fallback_dropped = (admit_state_reg == ADMIT_FALLBACK_READ) && aborting;
   assign item_take = (admit_state_reg == ADMIT_DECIDE);

@@ -17,6 +17,7 @@ module tmg_cmd_fetch (
     withdrawn,
     ci,
     start_taken,
+    start_stale,
     rob_free,
     rob_reserve,
     rob_cancel,
@@ -74,6 +75,7 @@ module tmg_cmd_fetch (
 
   // Admission of a descriptor fetched with OCC_START, after its scan if any
   input wire start_taken;
+  output wire start_stale;
 
   // Reorder buffer
   input wire rob_free;
@@ -298,7 +300,8 @@ module tmg_cmd_fetch (
   // stops at the oldest fetched OCC_START descriptor until the admission has
   // taken it. Firmware may reuse a slot once CI has passed it, and a scan of
   // a reused slot would group the wrong descriptor. Starts fetched before a
-  // ring set-up are counted off as they are taken and hold nothing.
+  // ring set-up are counted off as they are taken, hold nothing and are
+  // admitted without a scan.
   reg     [RING_IDX_W-1:0] held_reg       [0:ENTRIES-1];
   reg     [    HOLD_W-1:0] held_head_reg;
   reg     [    HOLD_W-1:0] held_tail_reg;
@@ -324,6 +327,10 @@ module tmg_cmd_fetch (
   assign held_tail_next = ({1'b0, held_tail_reg} + 1'b1 == HOLD_DEPTH[HOLD_W:0]) ?
       {HOLD_W{1'b0}} : held_tail_reg + 1'b1;
   assign hold_active = (held_count_reg != {LEVEL_W{1'b0}});
+
+  // Starts are taken in fetch order, so the next one was fetched before a
+  // set-up while any such start is left
+  assign start_stale = (skip_count_reg != {LEVEL_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin

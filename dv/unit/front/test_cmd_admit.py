@@ -24,7 +24,7 @@ ROLE_CODE = {"N": 0, "L": 1, "F": 2}
 # Set-up
 # ===========================================================================
 IDLE_INPUTS = dict(
-    size=DEPTH, aborting=0, cancel=0, dispatch=0, dispatch_entry=0, dispatch_job=0,
+    size=DEPTH, aborting=0, cancel=0, start_stale=0, dispatch=0, dispatch_entry=0, dispatch_job=0,
     dispatch_job_data=0, scan_done_pulse=0, scan_busy=0, lookup_role=0, lookup_leader=0,
     lookup_rntis=0, lookup_rnti_count=0, send_ready=0, rob_head_valid=0, rob_head_entry=0,
     rob_head_status=0, rob_head_use_result=0, rob_head_result=0, retire=0, cache_wr_ready=1,

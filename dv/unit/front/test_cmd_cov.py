@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 
 from front_env import cycles, read
 from front_spec import (
-    CTRL_NP_EN, HP, NOT_FOUND, OK, ROLE_FOLLOWER, ROLE_LEADER, ROLE_NONE, addr,
+    CTRL_NP_EN, HP, NOT_FOUND, OK, ROLE_NONE, addr,
 )
 from test_cmd import check_records, hp_plan, start_env, Source
 from test_cmd_occ import finish, found_candidate, member
@@ -42,12 +42,12 @@ class ScanWatch:
 
 
 @cocotb.test()
-async def test_start_waits_for_cancelled_scan(dut):
+async def test_start_after_cancelled_scan(dut):
     """A set-up of the disabled ring ends a scan whose reads are still out.
     The occasion's members fetched before it complete ungrouped, and the
-    next OCC_START descriptor, also fetched before the set-up, waits until
-    the cancelled scan has taken its reads and then groups its own
-    occasion. CI of the new ring stays at 0."""
+    next OCC_START descriptor, also fetched before the set-up, starts no
+    scan, because its slots may have been reused, so its occasion is
+    ungrouped too. CI of the new ring stays at 0."""
     rng, watchdog, memory, apb, reader, writer, scheduler, firmware = await start_env(
         dut, 100000, SEED)
     source = Source(rng)
@@ -84,13 +84,13 @@ async def test_start_waits_for_cancelled_scan(dut):
     firmware.pi[HP] = 0
     await finish(dut, firmware, len(descriptors))
 
-    assert watch.waits > 0, "no OCC_START waited for the cancelled scan"
-    assert watch.starts == 2, f"{watch.starts} scans, expected the cancelled one and one more"
-    statuses = check_records(firmware, scheduler, no_start={0})
+    assert watch.waits == 0, "an OCC_START fetched before the set-up waited for a scan"
+    assert watch.starts == 1, f"{watch.starts} scans, expected the cancelled one alone"
+    statuses = check_records(firmware, scheduler, no_start={0, 3})
     assert set(statuses) <= {OK, NOT_FOUND}, f"statuses {statuses}"
     assert sum(statuses.values()) == len(descriptors)
-    roles = [hp_plan(firmware, no_start={0})[seq]["role"] for seq in range(len(descriptors))]
-    assert roles == [ROLE_NONE] * 3 + [ROLE_LEADER, ROLE_FOLLOWER, ROLE_LEADER], f"roles {roles}"
-    assert firmware.followers, "the follower did not complete from its leader's outcome"
+    roles = [hp_plan(firmware, no_start={0, 3})[seq]["role"] for seq in range(len(descriptors))]
+    assert roles == [ROLE_NONE] * len(descriptors), f"roles {roles}"
+    assert not firmware.followers, "a descriptor completed as a follower"
     assert await firmware.ci(HP) == 0, "descriptors fetched before the set-up moved CI"
     watchdog.check()
