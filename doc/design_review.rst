@@ -295,12 +295,13 @@ R46   A UCI job stopped by an abort, its        High      The FIFO is emptied af
       them, so no record of either ring is
       written again.
 R47   Descriptor and scan requests already      High      The register file flags a stopping      ``top_ring_stop`` (``_long``),
-      handed to the DMA are offered on AR                 write in its setup phase, the DMA read  ``top_scan_disable``
-      after an abort, disable, set-up or                  clients withdraw requests not yet
+      handed to the DMA are offered on AR                 write in its setup phase, the DMA read  ``top_scan_disable``,
+      after an abort, disable, set-up or                  clients withdraw requests not yet       ``front_cmd_cov``
       HALTED, so a set-up ring reads its new              offered, and the fetch, tracker,
       slots with old reads and a descriptor               reorder buffer and scan step back. A
       gets two records.                                   disable pauses a scan until the ring
-                                                          is enabled again.
+                                                          is enabled again, and a start fetched
+                                                          before a set-up starts no scan.
 R48   An idle ring aborted after a              Medium    ``drain_done`` is masked by the halted  ``top_ring_stop``
       completion-write error drains, while                state.                                  ``abort_after_fatal_hp``, ``_np``
       such a ring must never drain.

@@ -89,7 +89,7 @@ T19   BP engine: every iteration's decisions,       ``bp*``               Model 
       ``BP_LIST`` 0
 T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``,    Spec 5.3 reference,
       cases R2, R6, R12 to R15, an occasion start   ``front_cmd_cov``     records
-      that waits for a scan ended by a set-up
+      fetched before a set-up that ended a scan
 T21   UCI encoder over A, N, modes, errors, abort   ``uci``               Model output image, cycle
                                                                           bound
 T22   Error unit: counts, capture, injection        ``err``               Cycle model
