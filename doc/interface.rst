@@ -737,8 +737,10 @@ outcome does not read the outcome cache, so it never counts a cache event. Only 
 a decode outcome writes the cache, and an ``ECC_INJECT`` armed for the cache is taken by the
 next such write. When a ring is aborted, a follower whose leader has a decode outcome
 completes from it; every other follower without a result completes ``ABORTED``. Abort and
-ring set-up end any scan in progress, and the candidates fetched after it are ungrouped. No
-scan read is first offered after the access phase of that write. An ``OCC_START``
+ring set-up end any scan in progress, and the candidates fetched after it are ungrouped. A
+set-up also ends the occasion being admitted, so its members that the block has not yet
+taken are ungrouped, even when its scan had ended. No scan read is first offered after the access
+phase of that write. An ``OCC_START``
 descriptor fetched before a ring set-up starts no scan when the block takes it, because
 firmware may have reused its occasion's slots, so its occasion is ungrouped too. Clearing
 the enable bit alone pauses a scan without ending it, because its occasion start is already

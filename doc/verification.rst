@@ -239,6 +239,12 @@ T58   Top level: an occasion scan paused by a       ``top_scan_disable``  No des
       enabled again 0 to 200 cycles later                                 read and scanned once,
                                                                           CI held until the scan
                                                                           ends, records vs model
+T59   Top level: two or three occasions fetched     ``top_setup_scan``    No read while disabled,
+      ahead of their scans, the ring disabled 0 to                        one record each, no
+      60 cycles after the first scan read and set                         follower in a cut
+      up again at once or after its reads, then                           occasion, records vs
+      new candidates from slot 0                                          model, ``HP_CI`` counts
+                                                                          the new descriptors
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
