@@ -121,7 +121,9 @@ waited for the bus no longer hangs the write channel. Descriptor and scan
 reads that the block had prepared but not offered on AR are withdrawn when
 their ring is aborted, disabled or set up, or halted by a completion-write
 error, a disable pauses an occasion scan until the ring is enabled again,
-and a ring aborted after such an error never drains. Two bound
+an occasion start fetched before a ring set-up starts no scan of slots that
+firmware may have reused, and a ring aborted after such an error never
+drains. Two bound
 checkers that stopped legal runs (a one-cycle reset after every SCL path
 died, a leaf fold of an ended SCL job meeting the next start) state the
 rule that holds. The port budgets of the unit layouts now add up to the
@@ -155,11 +157,11 @@ The checks and targets are given in the following table.
 | Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,460 of 5,480) and 99.2 % of branches (2,251 of 2,267), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of both | `make coverage` |
 | Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes in the last full run (below), each within its 3,600 s task limit | `make formal` |
-| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 85 rows: 75 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m94 were drawn on the lines that this build changed in the command processor, DMA engine, register file, UCI encoder and scheduler, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
-| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +2.6 ps at the layout estimate, +38.8 ps between registers; 1,682,881 cells | `make synth` |
-| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | passes: 11 of 11 units, worst setup +27.50 ps at WC (`tmg_cmd`), worst hold +3.68 ps at BC (`tmg_err`) | `make pnr` |
+| Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 87 rows: 77 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m96 were drawn on the lines that this build changed in the command processor, DMA engine, register file, UCI encoder and scheduler, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
+| Synthesis of the whole top with both SCL engines, ASAP7 slow corner, 2,034 ps | no negative slack in any group | passes: +2.6 ps at the layout estimate, +86.2 ps between registers; 1,681,624 cells | `make synth` |
+| Layout of every unit at WC and BC (table below) | routed, no router violation, no negative setup or hold slack | passes: 11 of 11 units, worst setup +29.66 ps at WC (`tmg_bsched`), worst hold +3.68 ps at BC (`tmg_err`) | `make pnr` |
 | Equivalence of each routed netlist to its RTL | proved | 11 of 11 routed units proved | `make pnr` |
-| Paths between the routed units on their timing models, WC and BC | no negative setup or hold slack | passes: setup +18.11 ps and hold +86.97 ps at WC, setup +540.83 ps and hold +33.09 ps at BC, no untimed endpoint | `make pnr-top-check` |
+| Paths between the routed units on their timing models, WC and BC | no negative setup or hold slack | passes: setup +25.36 ps and hold +81.85 ps at WC, setup +540.83 ps and hold +33.09 ps at BC, no untimed endpoint | `make pnr-top-check` |
 | Synthesized top from x: control outputs known after reset, then two DCIs and a PBCH | passes | passes (2 tests, 385 s, netlist of this build's `make synth`) | `make gate` |
 | CA-SCL L = 8 gap to the float list-8 decoder at BLER 1e-2, DCI K = 64, E = 216, 4,000 codewords a point, bit-exact model | at most 0.25 dB | 0.05 dB | `make bler` |
 | Same, E = 864 | at most 0.25 dB | 0.04 dB | `make bler` |
@@ -269,12 +271,12 @@ proof. The time of `make formal` is given with the last full run below.
 ### Synthesis
 
 The whole top with both SCL engines was synthesized by `make synth` at the
-ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,682,881 cells and
-238,597.4 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
+ASAP7 slow corner (SS, 0.63 V, 100 C) on this build: 1,681,624 cells and
+238,291.6 um2, with the paths built 10 % long (`SYNTH_LATE_DERATE`,
 `tools/README.rst`). It passes: the worst slack between registers at ideal
-clocks is +38.8 ps, and at the layout estimate +2.6 ps. The slack between
-registers was +68.5 ps and +50.5 ps in two earlier syntheses of this build,
-before the scheduler's and the command processor's last changes. The
+clocks is +86.2 ps, and at the layout estimate +2.6 ps. The slack between
+registers was +68.5, +50.5 and +38.8 ps in three earlier syntheses of this
+build, before the scheduler's and the command processor's last changes. The
 synthesis reports give no hierarchy, so cells and area per unit are those of
 the unit layouts below.
 The estimate is reported for the top and for each module that the synthesis
@@ -328,14 +330,14 @@ describes.
 | `tmg_uci_enc` | whole | 82,926 | 11,255.3 | 121.65 | 36.86 | 322.60 | 10.15 | 0 | 0 | proved |
 | `tmg_bsched` | whole | 15,080 | 1,880.6 | 29.66 | 38.52 | 169.52 | 15.95 | 0 | 0 | proved |
 | `tmg_codecon` | whole | 28,891 | 3,555.6 | 99.91 | 46.61 | 205.48 | 15.19 | 0 | 0 | proved |
-| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 46,751 | 7,880.4 | 27.50 | 49.87 | 168.88 | 14.05 | 0 | 0 | proved (x as any value) |
+| `tmg_cmd` | reorder buffers 4 and 2, group table 4, 2 scan reads | 46,345 | 7,885.4 | 53.63 | 49.99 | 183.82 | 9.67 | 0 | 0 | proved (x as any value) |
 | `tmg_bp` | 32 elements, N up to 128 | 143,615 | 19,742.6 | 134.08 | 36.20 | 352.43 | 9.97 | 0 | 0 | proved |
 | `tmg_scl` | L up to 2, N up to 128 (sorter and CRC units inside) | 183,496 | 24,224.1 | 186.73 | 43.57 | 415.72 | 11.43 | 0 | 0 | proved |
 
 The check of the paths between units passes at both corners. Its worst
-setup path at WC is `rst_n` into both SCL engines (+18.11 ps), ahead of
-`rst_n` into the BP engine (+28.42 ps) and the BP engine's `ld_req_ready`
-(+184.09 ps). Its worst hold is +33.09 ps at BC.
+setup path at WC is `rst_n` into both SCL engines (+25.36 ps), ahead of
+`rst_n` into the BP engine (+35.58 ps) and the BP engine's `ld_req_ready`
+(+189.65 ps). Its worst hold is +33.09 ps at BC.
 
 The command processor at its full size was also laid out whole in release
 1.0 (96,209 cells after synthesis, 111,329 routed): setup +149.62 ps and hold
@@ -398,8 +400,8 @@ hang.
   within the half hour that CI aims at (review R40), but 2,867 s in release
   1.5's run on a more loaded machine, so the half hour is not held under
   load.
-- Hold slack at BC is thin on `tmg_err` (+3.68 ps), `tmg_ratercv` (+9.83 ps),
-  `tmg_bp` (+9.97 ps) and `tmg_uci_enc` (+10.15 ps), against 10 ps of hold uncertainty in the
+- Hold slack at BC is thin on `tmg_err` (+3.68 ps), `tmg_cmd` (+9.67 ps),
+  `tmg_ratercv` (+9.83 ps), `tmg_bp` (+9.97 ps) and `tmg_uci_enc` (+10.15 ps), against 10 ps of hold uncertainty in the
   SDC. No DRC beyond the router's own count was run, as the kit has no
   sign-off deck. The CRC calculator was
   rewritten twice for synthesis in this build; each version was checked against the release's on every count,
@@ -412,9 +414,9 @@ hang.
   delays (57 to 66 ps in `tmg_err`, 253 to 294 ps in `tmg_scl` at WC) count
   as skew between units, and it times `rst_n` from the top's port with the
   reset budget of the SDC. Its worst setup path, `rst_n` into the SCL
-  engines at +18.11 ps, leaves little room for the reset tree of a real top.
+  engines at +25.36 ps, leaves little room for the reset tree of a real top.
 - The command processor's synthesis inside `make pnr` misses its estimate by
-  7.40 ps (the estimate does not follow the 300 ps limit of the paths through
+  16.24 ps (the estimate does not follow the 300 ps limit of the paths through
   a unit), so its synthesis step ends with status 2 and the layout decides.
 - The proof of the descriptor fetch with withdrawn reads (`fetch_withdraw`)
   covers the normal ring's build only: the high-priority ring's occasion
@@ -428,6 +430,11 @@ hang.
   stop; `top_ring_stop` and `top_scan_disable` check withdrawal at the
   ports. The bounded check of `cmd_order` and its occasion cover are not
   run by `make formal`, as before.
+- Around a ring set-up, `top_setup_scan` cannot tell at the ports which
+  members of an occasion scanned whole before the set-up the block had
+  already taken, so it accepts a follower record or an ungrouped one for
+  each of them, in ring order. Only 4 of the 82 occasions of its run were
+  scanned whole before the set-up.
 - After a completion-write error, `top_ring_stop` takes a read first offered
   more than 4 cycles after the error response as a failure, a bound that
   the specification does not give (it states the rule at the `STATUS` read
