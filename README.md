@@ -41,7 +41,7 @@ listed below.
 | Unit | What works |
 |---|---|
 | Register file (`rtl/regs`) | APB4 slave with zero wait states, `PSTRB`, `PSLVERR`, ring registers, SCL engine enables that never hold two zeros, BP thresholds, BP list-mode amplitude, seed and gate, the adaptive mode's target magnitude `QUANT_M`, watchdog limits, error-unit registers, W1C interrupt status and enables |
-| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks (`BP_LIST` above 0 needs a list of four or more), occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, `BP_EXTRA` and `Q_SHIFT` in records and the cache, `QUANT` on the job and in the group key, reorder buffers of 16 and 4 entries, a normal-ring job slot so that a UCI job waiting for the encoder never holds high-priority jobs, two-step record writes to a ring base that the completion writer holds, abort and drain, descriptor and scan reads that stop at the access phase of an abort, disable or set-up and at `HALTED`, no drain after a completion-write error |
+| Command processor (`rtl/cmd`) | Descriptor fetch for both rings, all field checks (`BP_LIST` above 0 needs a list of four or more), occasion scan of up to 48 descriptors into a group table matched in parallel, decode groups with the union of RNTIs, roles bound at admission, outcome cache (SECDED, stored flags so that a follower reads only its own leader's outcome, CRC recheck of every follower match), per-member RNTI filtering, `BP_EXTRA` and `Q_SHIFT` in records and the cache, `QUANT` on the job and in the group key, reorder buffers of 16 and 4 entries, a normal-ring job slot so that a UCI job waiting for the encoder never holds high-priority jobs, two-step record writes to a ring base that the completion writer holds, abort and drain, descriptor and scan reads that stop at the access phase of an abort, disable or set-up and at `HALTED`, a scan paused by a disable, no scan for an occasion start fetched before a set-up, no drain after a completion-write error |
 | DMA engine (`rtl/dma`) | AXI4 master, 8 reads in flight, bursts of at most 16 beats split at 4 KB, realignment, four read and two write clients, `SLVERR` and `DECERR` per request, descriptor reads withdrawn when their ring stops before they are offered on AR |
 | Scheduler (`rtl/bsched`) | 8 store slots, BP first for jobs with `BP_EN`, misses to the SCL queue of their ring, two SCL engines on the shared SCL queues (an idle engine first, then the earlier start, then SCL0), BP-off jobs committed at dispatch, SCL table builds first and oldest first, then BP builds, BP list-mode fields with a reload error resumed at its attempt, `QUANT` to rate recovery and the shift kept with each job, commit-once priority with the 8-commit bound counted over both SCL engines, a watchdog per SCL engine with one retry on either engine, retry after an uncorrectable load, empty slots completed without a decode, results taken in turn, abort |
 | Rate recovery (`rtl/ratercv`) | Puncturing, shortening and repetition, 6-bit saturating sums, linked combining, sub-block de-interleaving drain, count of nonzero received LLRs that marks a slot with fewer than K as empty, adaptive mode (`QUANT`: bytes to +-127 and 10-bit sums saturated at +-511 in the same order, magnitude sum per received position, shift s from -2 to +4 chosen by exact comparisons before the drain, gain 2^-s with symmetric rounding at the drain, empty count on the final LLRs) |
@@ -120,13 +120,12 @@ stopped by an abort, its watchdog or a write error while a burst request
 waited for the bus no longer hangs the write channel. Descriptor and scan
 reads that the block had prepared but not offered on AR are withdrawn when
 their ring is aborted, disabled or set up, or halted by a completion-write
-error, a disable pauses an occasion scan until the ring is enabled again,
-an occasion start fetched before a ring set-up starts no scan of slots that
-firmware may have reused, and a ring aborted after such an error never
-drains. Two bound
-checkers that stopped legal runs (a one-cycle reset after every SCL path
-died, a leaf fold of an ended SCL job meeting the next start) state the
-rule that holds. The port budgets of the unit layouts now add up to the
+error, and a ring aborted after such an error never drains. A disable
+pauses an occasion scan until the ring is enabled again, and an occasion
+start fetched before a ring set-up starts no scan of slots that firmware may
+have reused. Two bound checkers that stopped legal runs (a one-cycle reset
+after every SCL path died, a leaf fold of an ended SCL job meeting the next
+start) state the rule that holds. The port budgets of the unit layouts now add up to the
 cycle, and `make pnr-top-check` times the paths between units on the routed
 units' timing models. The scheduler's abort inputs reach a result ready
 through fewer gates, and the DMA engine is laid out at 25 % utilization, so
@@ -138,9 +137,9 @@ Every unit of the specification is built and runs at the top level, and the
 sign-off table below gives each check of the release and each target of the
 specification with its figure from this build and the make target that
 measured it. Targets are the specification's. The known issues at the end
-list what is missed or not done, among them the list mode's
-target of 30 % fewer DCIs handed to SCL, the 150 ps margin of the whole top
-at the layout estimate and CI's half hour under load. None of them is a
+list what is missed or not done, among them the list mode's target of 30 %
+fewer DCIs handed to SCL, the 150 ps margin of the whole top at the layout
+estimate and CI's half hour under load. None of them is a
 known data corruption or hang.
 
 ## Results
@@ -153,8 +152,8 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 124 runs with 665 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady`, each failing only by the miss that it names (last full run below) | `make test` |
-| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,460 of 5,480) and 99.2 % of branches (2,251 of 2,267), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of both | `make coverage` |
+| Test runs, register header test and model self-checks | all pass | 126 runs with 669 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady`, each failing only by the miss that it names (last full run below) | `make test` |
+| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,520 of 5,540) and 99.1 % of branches (2,272 of 2,291), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of lines and 99.2 % of branches | `make coverage` |
 | Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes in the last full run (below), each within its 3,600 s task limit | `make formal` |
 | Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 87 rows: 77 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m96 were drawn on the lines that this build changed in the command processor, DMA engine, register file, UCI encoder and scheduler, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
@@ -348,23 +347,23 @@ violation, proved equal to its RTL
 ### Last full run
 
 The last `.ci/run` on a clean clone of this build ran on the 8-core machine
-beside unit layouts. After it only README.md changed. The steps are given
-below.
+with no other work beside it. After it only README.md changed. The steps are
+given below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 1,023 |
-| `make elab` | pass | 15 |
-| `make test`: 124 runs, 665 tests, 707 model self-checks, 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed only by the misses that they name | 1,027 |
-| `make mutants-ci`: 82 rows, 72 killed, 10 equivalent or waived | pass | 1,137 |
-| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 473 |
-| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 297 |
-| `make bp-list-short` | known issue: the SCL share or the iteration count missed, every other target met | 298 |
-| `make quant-short` | pass | 964 |
-| `make far-short` | pass | 231 |
-| `make formal`: every task | pass | 1,277 |
-| `make coverage`: lines 99.6 %, branches 99.2 %, 232 of 232 cover-point bins | pass | 1,184 |
-| `make ci` | pass | 1,277 |
+| `make lint` | pass | 1,006 |
+| `make elab` | pass | 16 |
+| `make test`: 126 runs, 669 tests, 707 model self-checks, 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed only by the misses that they name | 1,135 |
+| `make mutants-ci`: 87 rows, 77 killed, 10 equivalent or waived | pass | 1,194 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 484 |
+| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 332 |
+| `make bp-list-short` | known issue: the SCL share or the iteration count missed, every other target met | 311 |
+| `make quant-short` | pass | 954 |
+| `make far-short` | pass | 248 |
+| `make formal`: every task | pass | 1,283 |
+| `make coverage`: lines 99.6 %, branches 99.1 %, 232 of 232 cover-point bins | pass | 1,181 |
+| `make ci` | pass | 1,283 |
 
 ## Reference code
 
@@ -396,7 +395,7 @@ hang.
   synthesis settings, and was not reached in this build. Syntheses of nearly
   equal RTL differed by up to 150 ps. The routed unit layouts are the
   sign-off (see the layout misses below).
-- `make ci` took 1,277 s on 8 cores in the last full run of this build,
+- `make ci` took 1,283 s on 8 cores in the last full run of this build,
   within the half hour that CI aims at (review R40), but 2,867 s in release
   1.5's run on a more loaded machine, so the half hour is not held under
   load.
