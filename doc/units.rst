@@ -193,17 +193,18 @@ ports are those of ``tmg_top``.
    output [WR_CLIENTS-1:0]          wr_rsp_valid
    output [WR_CLIENTS*2-1:0]        wr_rsp_err
    output                           idle              // no burst in flight
-   input  [3:0]                     rd_stop           // read clients 0 to 3
+   input  [3:0]                     rd_stop           // descriptor clients 0 and 2
    output [4*2-1:0]                 rd_withdrawn      // 0 to 2 per read client
 
-A read client holds at most two requests that are not yet offered on AR, one in its
-holding register and one in its burst splitter before the first burst is granted. While
-``rd_stop`` of a client is high, the client takes no request (``rd_req_ready`` low),
-starts no burst and withdraws both. The count of withdrawn requests is given on
-``rd_withdrawn`` in the next cycle and is 0 in every other cycle. A request whose first
-burst was granted before the stop is not withdrawn. Its later bursts wait while the stop is
-high, and its response is returned as usual. Responses come back in the order in which
-the requests were taken.
+Only the two descriptor clients (0 and 2) take ``rd_stop``, and the bits of clients 1 and 3
+are ignored. A descriptor client holds at most two requests that are not yet offered on AR,
+one in its holding register and one in its burst splitter before the first burst is
+granted. While ``rd_stop`` of a client is high, the client takes no request
+(``rd_req_ready`` low), starts no burst and withdraws both. The count of withdrawn requests
+is given on ``rd_withdrawn`` in the next cycle and is 0 in every other cycle. A request
+whose first burst was granted before the stop is not withdrawn. Its later bursts wait while
+the stop is high, and its response is returned as usual. Responses come back in the order
+in which the requests were taken.
 
 5. tmg_bsched
 =============

@@ -324,11 +324,15 @@ module tmg_dma_chk #(
         end
       end
 
+      // The stop of the last cycle is kept here for the withdrawal check, as
+      // $past(stop) would read the stop of client 0 on the coverage simulator.
       reg req_stall_reg = 1'b0;
+      reg stop_reg = 1'b0;
       reg [ADDR_WIDTH+14-1:0] req_payload_reg;
 
       always @(posedge clk) begin
         req_stall_reg   <= rst_n && rd_req_valid[client] && !rd_req_ready[client];
+        stop_reg        <= stop;
         req_payload_reg <= {req_addr, req_bytes};
       end
 
@@ -342,7 +346,7 @@ module tmg_dma_chk #(
       assert property (@(posedge clk) stop |-> !rd_req_ready[client]);
       a_withdraw_after_stop :
       assert property (@(posedge clk)
-          rst_n && withdrawn != 2'd0 |-> $past(stop) && withdrawn <= 2'd2 &&
+          rst_n && withdrawn != 2'd0 |-> stop_reg && withdrawn <= 2'd2 &&
           (tail_reg - head_reg) >= withdrawn);
       a_req_bytes :
       assert property (@(posedge clk)

@@ -19,6 +19,9 @@ READS_MAX = 8
 # Read buffer space of each read client, in beats
 REGION_BEATS = (32, 64, 16, 16)
 
+# Read clients that honour rd_stop: the two descriptor clients
+STOP_CLIENTS = (0, 2)
+
 OKAY = 0
 EXOKAY = 1
 SLVERR = 2
@@ -352,6 +355,9 @@ class ReadClient:
         self.completed = []
         self.delivered_beats = 0
         self.beat_cycles = []
+        self.withdrawals = []
+        self.stop = 0
+        self.take_back = False
         self.clear()
 
     def clear(self):
@@ -362,6 +368,8 @@ class ReadClient:
         self.wait = 0
         self.ready = 0
         self.last_rsp = None
+        self.stop_driven = 0
+        self.due_withdrawn = 0
 
     def reset(self, hold):
         """Drops the traffic in flight. With hold, queued requests stay and one is already valid."""
@@ -381,11 +389,34 @@ class ReadClient:
     def queue(self, address, length):
         self.pending.append((address, length))
 
-    def sample(self, cycle, reset_now, req_ready, rsp_valid, rsp_data, rsp_last, rsp_err):
+    def drive_stop(self):
+        """Drives this cycle's stop. A stopped client may take back its waiting request in the
+        same cycle."""
+        self.stop_driven = self.stop
+        if self.stop and self.take_back and self.valid and self.index in STOP_CLIENTS:
+            self.pending.appendleft(self.request)
+            self.valid = 0
+            self.request = None
+        return self.stop
+
+    def sample(self, cycle, reset_now, req_ready, rsp_valid, rsp_data, rsp_last, rsp_err,
+               withdrawn=0, ar_offer=None):
         if reset_now:
             self.clear()
             return
         name = f"read client {self.index}"
+
+        # Withdrawal of the requests that the last stop cycle found not yet offered on AR.
+        # They are the newest ones, and the client offers them again after the stop.
+        check(withdrawn == self.due_withdrawn,
+              f"cycle {cycle}: {name} withdrew {withdrawn} requests, expected {self.due_withdrawn}")
+        if withdrawn:
+            taken = [self.active.pop() for _ in range(withdrawn)]
+            check(not any(request["offered"] for request in taken),
+                  f"cycle {cycle}: {name} withdrew a request already offered on AR")
+            for request in taken:
+                self.pending.appendleft((request["address"], request["length"]))
+            self.withdrawals.append((cycle, withdrawn))
 
         # Response stream rules
         previous = self.last_rsp
@@ -417,14 +448,36 @@ class ReadClient:
             self.delivered_beats += 1
             self.beat_cycles.append(cycle)
 
+        # A request counts as offered once a burst at its first beat is on AR. Requests are
+        # offered in order, and a stop test gives each request its own address window, so
+        # only the oldest request not yet offered can match.
+        if ar_offer is not None:
+            for request in self.active:
+                if not request["offered"]:
+                    if ar_offer == request["address"] & ~(BEAT - 1):
+                        request["offered"] = True
+                    break
+
+        stopped = self.stop_driven and self.index in STOP_CLIENTS
+        self.due_withdrawn = 0
+        if stopped:
+            check(req_ready == 0, f"cycle {cycle}: {name} took a request while stopped")
+            self.due_withdrawn = sum(1 for request in self.active if not request["offered"])
+
         if self.valid and req_ready:
             address, length = self.request
             beats, error = self.env.memory.expected_read(address, length)
             self.active.append({"address": address, "length": length, "beats": beats,
-                                "error": error, "received": 0, "accepted": cycle})
+                                "error": error, "received": 0, "accepted": cycle,
+                                "offered": False})
             self.valid = 0
             self.request = None
             self.wait = self.rng.randint(*self.gap)
+
+        # A client that takes back its request raises no new one while stopped
+        if stopped and self.take_back:
+            self.ready = int(self.rng.random() < self.ready_rate)
+            return
 
         if not self.valid and self.pending:
             if self.wait > 0:
@@ -577,8 +630,9 @@ class DmaEnv:
     def drive(self):
         dut = self.dut
         dut.rst_n.value = self.rst_n
-        valid = addr = size = ready = 0
+        valid = addr = size = ready = stop = 0
         for reader in self.readers:
+            stop |= reader.drive_stop() << reader.index
             if reader.valid:
                 address, length = reader.request
                 valid |= 1 << reader.index
@@ -589,6 +643,7 @@ class DmaEnv:
         dut.rd_req_addr.value = addr
         dut.rd_req_bytes.value = size
         dut.rd_rsp_ready.value = ready
+        dut.rd_stop.value = stop
 
         valid = addr = beats = dat_valid = data = strobes = last = 0
         for writer in self.writers:
@@ -631,8 +686,11 @@ class DmaEnv:
         rd_rsp_data = sample_fields(dut.rd_rsp_data, RD_CLIENTS, 128)
         rd_rsp_last = sample_fields(dut.rd_rsp_last, RD_CLIENTS, 1)
         rd_rsp_err = sample_fields(dut.rd_rsp_err, RD_CLIENTS, 2)
+        rd_withdrawn = sample_fields(dut.rd_withdrawn, RD_CLIENTS, 2)
+        ar_offer = sample(dut.m_axi_araddr) if sample(dut.m_axi_arvalid) else None
         for value, name in ((rd_req_ready, "rd_req_ready"), (rd_rsp_valid, "rd_rsp_valid")):
             check(value is not None, f"cycle {cycle}: {name} unknown")
+        check(None not in rd_withdrawn, f"cycle {cycle}: rd_withdrawn unknown")
         for reader in self.readers:
             index = reader.index
             valid = rd_rsp_valid >> index & 1
@@ -641,7 +699,8 @@ class DmaEnv:
                 check(None not in (data, last, err), f"cycle {cycle}: response of client {index} unknown")
             else:
                 data = last = err = None
-            reader.sample(cycle, False, rd_req_ready >> index & 1, valid, data, last, err)
+            reader.sample(cycle, False, rd_req_ready >> index & 1, valid, data, last, err,
+                          rd_withdrawn[index], ar_offer)
 
         wr_req_ready = sample(dut.wr_req_ready)
         wr_dat_ready = sample(dut.wr_dat_ready)

@@ -395,6 +395,78 @@ async def test_slow_client(dut):
 
 
 @cocotb.test()
+async def test_stop_withdraw(dut):
+    """Stops of the normal descriptor client alone withdraw the requests not yet offered on AR."""
+    env = DmaEnv(dut, seed=89)
+    await env.start()
+    rng = env.rng
+    client = env.readers[2]
+    windows = [MEM_BASE + (64 + 2 * number) * PAGE for number in range(32)]
+    queued = 0
+
+    # Held AR: one burst waits on AR, one request in the splitter and one in the holding register
+    env.slave.ar_hold = True
+    for number in range(4):
+        client.queue(windows[number] + 64 * number, 64)
+        queued += 1
+    await env.cycles(20)
+    offered = sum(1 for request in client.active if request["offered"])
+    check(len(client.active) == 3 and offered == 1,
+          f"{len(client.active)} requests taken and {offered} offered with AR held")
+    client.take_back = True
+    client.stop = 1
+    await env.cycles(1)
+    client.stop = 0
+    await env.cycles(2)
+    check([count for _, count in client.withdrawals] == [2],
+          f"withdrawals {client.withdrawals} after the stop with AR held")
+    env.slave.ar_hold = False
+    await env.wait_done(5000, "withdrawn requests offered again")
+
+    # Random stops of 1 to 4 cycles over traffic on every client, with backpressure
+    set_backpressure(env, rng, 1)
+    other_area = (MEM_BASE, MEM_BASE + 64 * PAGE)
+    for reader in env.readers:
+        if reader is not client:
+            for _ in range(15):
+                reader.queue(*random_read(rng, other_area))
+    for number in range(4, 64):
+        length = rng.choice((32, 64, rng.randint(1, 2048)))
+        offset = rng.randrange(0, PAGE, 64) if length <= 64 else rng.randint(0, PAGE - 1)
+        client.queue(windows[number % len(windows)] + offset, length)
+        queued += 1
+    space = WriteSpace(rng)
+    for index in range(WR_CLIENTS):
+        for _ in range(4):
+            queue_write(env, space, index, random_beats(rng))
+
+    stops = []
+
+    async def stopper():
+        while not client.done():
+            await env.cycles(rng.randint(0, 25))
+            client.take_back = rng.random() < 0.5
+            client.stop = 1
+            stops.append(env.cycle)
+            await env.cycles(rng.randint(1, 4))
+            client.stop = 0
+
+    stopping = cocotb.start_soon(stopper())
+    await env.wait_done(400000)
+    stopping.cancel()
+    client.stop = 0
+    await env.cycles(2)
+
+    check(len(client.completed) == queued, f"{len(client.completed)} of {queued} requests completed")
+    counts = [count for _, count in client.withdrawals[1:]]
+    check(1 in counts and 2 in counts, f"random stops withdrew only {sorted(set(counts))}")
+    check(len(stops) > len(counts), "every random stop found a request to withdraw")
+    env.check_writes()
+    dut._log.info("stop and withdraw: %d stops, %d withdrawals of one, %d of two", len(stops) + 1,
+                  counts.count(1), counts.count(2) + 1)
+
+
+@cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset with reads in flight and a write burst half sent, then new traffic."""
     env = DmaEnv(dut, seed=73)
