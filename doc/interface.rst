@@ -812,21 +812,23 @@ result reached the block's reorder buffer no later than the access phase of the 
 write keeps its result, and a record that is being written is finished. Section 5.3 gives
 the rule for the followers of an occasion.
 
-AXI bursts already issued complete, read data is discarded and write bursts are
-finished. A decode job that rate recovery has started, or that has been offered to it,
-still reads its whole LLR buffer (and linked buffer) before it completes, so read bursts
-for it can be issued after the abort request. A job whose LLR read failed has no result
-until its whole buffer has been read, so an abort before then completes it ``ABORTED``.
-The UCI encoder finishes the payload read and output writes that it has already requested,
-a request waiting for the bus included, and requests nothing more. On a bus that takes
-every address and beat at once, with no other transfer waiting, no payload read address of
-the aborted job is offered more than 5 cycles, and no output write address more than 9
-cycles, after the edge that ends the access phase of the abort write. Each wait of the
-read or write arbiter for another transfer adds to these bounds. When the ring has no
-accepted job without a record and none of its descriptor, scan, LLR, payload or output
-transfers is in flight, ``STATUS.xx_DRAINED`` and ``IRQ_STATUS.xx_DRAINED`` are set and
-``xx_ABORTING`` clears. For a ring with nothing in flight, ``STATUS.xx_DRAINED`` is set at
-the end of the cycle after the access phase of the abort write.
+AXI bursts already issued complete, read data is discarded and write bursts are finished. A
+decode job that rate recovery has started, or that has been offered to it, still reads its
+whole LLR buffer (and linked buffer) before it completes, so read bursts for it can be
+issued after the abort request. A job whose LLR read failed has no result until its whole
+buffer has been read, so an abort before then completes it ``ABORTED``. The UCI encoder
+finishes the payload read and output writes that it has already requested, a request
+waiting for the bus included, and requests nothing more. On a bus that takes every address
+and beat at once, with no other transfer waiting and the limit of 8 write bursts without
+their response (section 2.4) not reached, no payload read address of the aborted job is
+offered more than 5 cycles after the edge that ends the access phase of the abort write, or
+7 cycles for the second burst of a payload read split at a 4 KB line, and no output write
+address more than 9 cycles after that edge. Each wait of the read or write arbiter for
+another transfer adds to these bounds. When the ring has no accepted job without a record
+and none of its descriptor, scan, LLR, payload or output transfers is in flight,
+``STATUS.xx_DRAINED`` and ``IRQ_STATUS.xx_DRAINED`` are set and ``xx_ABORTING`` clears. For
+a ring with nothing in flight, ``STATUS.xx_DRAINED`` is set at the end of the cycle after
+the access phase of the abort write.
 
 5.7 Requests that meet
 ----------------------

@@ -230,7 +230,7 @@ target.
 | BP iteration time, N = 32 to 512 | 2n(ceil(N/256) + 3) cycles | 40, 48, 56, 64 and 90 cycles, each at its bound | `make test SELECT=bp_core` |
 | UCI encode, A = 1,706, N = 1,024, two code blocks, unit run without bus stall | 600 cycles (E = 8,192), 900 (E = 16,383) | 534 and 821 cycles | `make test SELECT=uci` |
 | Same at the top level, between the payload read and the record address | as above | at most 555 and 842 cycles | `make test SELECT=top_uci_limits` |
-| UCI job aborted in its output writes, bus that takes every beat at once: last payload read address and last output write address after the abort's access phase, 125 aborts | 5 and 9 cycles | 5 and 4 cycles | `make test SELECT=top_uci_stop` |
+| UCI job aborted in its output writes, bus that takes every beat at once: last payload read address and last output write address after the abort's access phase, 125 aborts, no burst split at a 4 KB line | 5 and 9 cycles (7 for the second burst of a payload read split at a 4 KB line, not measured by a run) | 5 and 4 cycles | `make test SELECT=top_uci_stop` |
 | BP list mode on PBCH, E = 864, at its SCL BLER 1e-2 point (-7.87 dB), 20,000 frames: handed to SCL, single pass and list mode; mean iterations of a resolved frame | none | 40.95 % and 39.35 %; 8.37 | `make bp-list` |
 | Code construction, N = 512, K = 164 | at most 100 cycles | 56 cycles | `make test SELECT=codecon_budget` |
 | Adaptive quantization near BLER 1e-2, gaps to the float list-8 decoder (mode 0 in parentheses): E = 108 at c = 2, 4, 8 and 16; c = 2 at E = 216 and 864; linked pairs of E = 864 at c = 4 and 16 | none | +0.02, +0.02, +0.03, +0.03 dB (-0.00, -0.01, +0.24, none below 4.0 dB); +0.04 and +0.17 dB (the same); +0.10 and +0.05 dB (+0.10, +0.21) | `make quant` |
