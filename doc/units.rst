@@ -747,10 +747,12 @@ following listing.
    input  [BP_LIST_W-1:0]   bp_res_extra       // extra attempts run, or the failed attempt
    output                   bp_abort_pulse
 
-The SCL watchdogs live in the scheduler, one counter per engine. With a job accepted by SCL
-engine e in cycle a, a result offered by cycle a + ``WDOG_SCL`` + 1 is kept; otherwise lane e
-of ``scl_abort_pulse`` and ``scl_wdog_pulse`` is high in cycle a + ``WDOG_SCL`` + 2, and the result that follows counts as
-the expiry. No expiry is taken while the job's ring is aborting. A BP store error is retried
+The SCL watchdogs live in the scheduler, one counter per engine, and each compares its count
+with ``wdog_scl`` as it stands in every cycle. With a job accepted by SCL engine e in cycle a
+and a constant limit, a result offered by cycle a + ``WDOG_SCL`` + 1 is kept; otherwise lane e
+of ``scl_abort_pulse`` and ``scl_wdog_pulse`` is high in cycle a + ``WDOG_SCL`` + 2, and the
+result that follows counts as the expiry. A limit lowered to the count reached or below
+gives the pulses in the cycle after the first cycle that holds the new limit. No expiry is taken while the job's ring is aborting. A BP store error is retried
 from memory and goes back to BP; an SCL store error or expiry is retried and goes back to the
 SCL queue, where either engine can take it, and BP is not run again.
 

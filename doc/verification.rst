@@ -21,18 +21,18 @@ simulation. Every test has a cycle watchdog and runs on a fixed seed.
 The coverage simulator keeps one stored value for a signal declared inside a generate loop
 when that signal is the argument of ``$stable``, ``$past``, ``$rose``, ``$fell`` or
 ``$changed`` or the antecedent of ``|=>``, and every iteration then reads the value of
-iteration 0. Every use of these functions inside a generate loop of the checkers outside the
-scheduler was audited. The command processor (descriptor request and response holds of
-both rings), the channel LLR store (loader request hold and response timing) and rate
-recovery (bank writes) sample only part-selects of ports and module signals indexed by the
-loop variable, which the coverage simulator evaluates per iteration. A two-lane case run on
-both simulators showed this, and copies of the three checkers rewritten to sample a signal
-of the loop failed their unit runs at iteration 1 on the coverage build alone. The unit runs
-of the three units (``front_cmd``, ``front_cmd_occ``, ``front_cmd_occ_init``,
-``front_cmd_uci``, ``llr_store``, ``llr_store_init``, ``ratercv``, ``ratercv_init``) pass on
-both builds, so no checker needed a change. A new check inside a generate loop must sample
-indexed module signals or compare with a registered copy of its own, as the scheduler's
-lanes and the DMA engine's clients do.
+iteration 0. Part-selects of ports and module signals indexed by the loop variable, and
+functions of them, are sampled per iteration, and so are the signals of a checker bound to
+a module placed in a loop. Every use of these functions and of ``|=>`` inside a generate
+loop of the checkers was audited. The command processor (descriptor request and response
+holds of both rings), the channel LLR store (port order, loader request hold and response
+timing) and rate recovery (bank writes of the unit and of its accumulator) sample only
+indexed ports and module signals. The DMA checker compares each read client's withdrawal
+count with a registered copy of that client's stop, and the scheduler's checker compares
+the held offers and results of its lanes with registered copies, so no check samples a
+signal of its loop. The descriptor fetch, scan, reorder buffer and admission checkers have
+no generate loop. A new check inside a generate loop must sample indexed module signals or
+compare with a registered copy of its own.
 
 2. Test plan
 ============

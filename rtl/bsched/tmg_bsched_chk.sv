@@ -133,6 +133,7 @@ module tmg_bsched_chk (
   logic [  LANES-1:0] scl_expired;
   logic [  LANES-1:0] scl_guard;
   logic [  AGE_W-1:0] scl_age          [ 0:LANES-1];
+  logic [       19:0] wdog_scl_last;
   logic [  LANES-1:0] scl_offered;
   logic [  LANES-1:0] scl_abort_sent;
   logic               bp_busy;
@@ -348,6 +349,10 @@ module tmg_bsched_chk (
         cc_scl_first = 1'b0;
     end
   end
+
+  // SCL limit of the cycle before. The engines compare WDOG_SCL as it stands
+  // and register the expiry, so a pulse answers the limit of the cycle before.
+  always_ff @(posedge clk) wdog_scl_last <= wdog_scl;
 
   // SCL run ages, counted from the cycle after the engine takes the job
   always_ff @(posedge clk) begin
@@ -782,16 +787,18 @@ module tmg_bsched_chk (
         scl_commit_pulse[lane] |-> enable_used[lane] && scl_next_free[lane] && !committed[lane]
         && !scl_guard[lane]);
 
-    // SCL watchdog: a job taken in cycle a without a result offered by
-    // a + WDOG_SCL + 1 gets the abort in cycle a + WDOG_SCL + 2, never earlier
+    // SCL watchdog: the abort comes in the first cycle whose age has
+    // reached the limit of the cycle before plus one, never earlier. With a
+    // constant limit that is cycle a + WDOG_SCL + 2 for a job taken in a.
     a_scl_wdog_due :
     assert property (@(posedge clk)
-        scl_busy[lane] && (scl_age[lane] == AGE_W'(wdog_scl) + 1'b1) && !scl_offered[lane]
+        scl_busy[lane] && (scl_age[lane] >= AGE_W'(wdog_scl_last) + 1'b1) && !scl_offered[lane]
         && !scl_abort_sent[lane] |-> scl_abort_pulse[lane]);
 
     a_scl_wdog_late :
     assert property (@(posedge clk)
-        scl_wdog_pulse[lane] |-> (scl_age[lane] == AGE_W'(wdog_scl) + 1'b1) && !scl_offered[lane]);
+        scl_wdog_pulse[lane] |-> (scl_age[lane] >= AGE_W'(wdog_scl_last) + 1'b1)
+        && !scl_offered[lane] && !scl_abort_sent[lane]);
 
     // One watchdog expiry per SCL job, always with the abort pulse
     a_wdog_once :

@@ -241,6 +241,8 @@ module bsched_jobs #(
   logic [LANES-1:0]       scl_offered;
   logic [LANES-1:0]       scl_abort_sent;
   logic [AGE_W-1:0]       scl_abort_age  [LANES];
+  logic [AGE_W-1:0]       scl_limit_top  [LANES];
+  logic [     19:0]       wdog_scl_last;
   logic [AGE_W-1:0]       stall;
   logic                   job_valid_last;
   logic                   job_ready_last;
@@ -266,6 +268,9 @@ module bsched_jobs #(
   assign res_status    = res_data[Q_STATUS_LSB+:8];
   assign res_extra     = res_data[Q_BP_EXTRA_LSB+:BP_LIST_W];
 
+  // Limit of the cycle before, which a watchdog pulse answers
+  always @(posedge clk) wdog_scl_last <= wdog_scl;
+
   always @(posedge clk) begin
     job_valid_last <= job_valid && !first;
     job_ready_last <= job_ready;
@@ -289,6 +294,7 @@ module bsched_jobs #(
       for (int lane = 0; lane < LANES; lane++) begin
         scl_age[lane]       <= '0;
         scl_abort_age[lane] <= '0;
+        scl_limit_top[lane] <= '0;
       end
     end else begin
       if (res_fire) outstanding[res_ring][res_rob] <= 1'b0;
@@ -315,6 +321,10 @@ module bsched_jobs #(
         end
         if (scl_abort_pulse[lane]) scl_abort_age[lane] <= '0;
         else if (scl_abort_age[lane] != '1) scl_abort_age[lane] <= scl_abort_age[lane] + 1'b1;
+
+        // Largest limit that the engine has compared with since the start
+        if (scl_job_fire[lane]) scl_limit_top[lane] <= '0;
+        else if (AGE_W'(wdog_scl) > scl_limit_top[lane]) scl_limit_top[lane] <= AGE_W'(wdog_scl);
       end
 
       if (bp_job_fire) begin
@@ -354,7 +364,6 @@ module bsched_jobs #(
       if (rr_done_valid) assume (fetching[rr_done_slot]);
       if (cc_done_pulse) assume (cc_open);
       if (cc_req_ready) assume (!cc_open || cc_done_pulse);
-      assume (wdog_scl <= 20'(WDOG_MAX));
       for (int lane = 0; lane < LANES; lane++) begin
         if (scl_res_valid[lane]) assume (scl_busy[lane] && !scl_job_fire[lane]);
         if (scl_hold[lane])
@@ -370,8 +379,11 @@ module bsched_jobs #(
     end
   end
 
+  // WDOG_SCL is free in every cycle up to WDOG_MAX, the first included, so
+  // its registered copy is in range too
+  always @* assume (wdog_scl <= 20'(WDOG_MAX));
+
   always @(posedge clk) begin
-    if (!first) assume (wdog_scl == $past(wdog_scl));
     if (!first) assume (watch_ring == $past(watch_ring) && watch_rob == $past(watch_rob));
   end
 
@@ -517,19 +529,21 @@ module bsched_jobs #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always @(posedge clk) begin
       if (rst_n && !first) begin
-        // SCL watchdog: the abort by a + WDOG_SCL + 2, and never before
+        // SCL watchdog: the abort in the first cycle whose age has reached
+        // the limit of the cycle before plus one, and never before
         a_scl_wdog_due :
-        assert (!(scl_busy[lane] && scl_age[lane] == AGE_W'(wdog_scl) + 1 && !scl_offered[lane] &&
-                  !scl_abort_sent[lane]) || scl_abort_pulse[lane]);
+        assert (!(scl_busy[lane] && scl_age[lane] >= AGE_W'(wdog_scl_last) + 1 &&
+                  !scl_offered[lane] && !scl_abort_sent[lane]) || scl_abort_pulse[lane]);
         a_scl_wdog_late :
         assert (!scl_wdog_pulse[lane] ||
-                (scl_age[lane] == AGE_W'(wdog_scl) + 1 && !scl_offered[lane]));
+                (scl_age[lane] >= AGE_W'(wdog_scl_last) + 1 && !scl_offered[lane] &&
+                 !scl_abort_sent[lane]));
 
         // Each SCL engine is released within its watchdog bound, behind at
         // most one result of each other engine
         a_scl_released :
         assert (!scl_busy[lane] ||
-                scl_age[lane] <= AGE_W'(wdog_scl) + AGE_W'(ABORT_REPLY + OUT_WAIT));
+                scl_age[lane] <= scl_limit_top[lane] + AGE_W'(ABORT_REPLY + OUT_WAIT));
       end
     end
   end
@@ -878,6 +892,8 @@ module bsched_jobs #(
       c_abort_engine : cover (res_fire && res_engine != ENG_NONE && res_status == ST_ABORTED);
       c_abort_queued : cover (res_fire && res_engine == ENG_NONE && res_status == ST_ABORTED);
       c_watchdog : cover (res_fire && res_status == ST_ERR_WATCHDOG);
+      c_watchdog_lowered :
+      cover (scl_wdog_pulse[0] && scl_age[0] > AGE_W'(wdog_scl_last) + 1);
       c_full : cover (!job_ready && outstanding[0] != '0 && outstanding[1] != '0);
       c_bp_extra : cover (res_fire && res_engine == ENG_BP && res_status == ST_OK && res_extra != '0);
       c_scl_extra :

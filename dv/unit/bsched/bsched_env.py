@@ -59,6 +59,7 @@ RESP_DECERR = 3
 PASS_LIMIT = 8
 COMMIT_SLACK = 3
 NEVER = 1 << 40
+WDOG_SATURATED = (1 << 20) - 1
 Q_SHIFT_MIN = -2
 Q_SHIFT_MAX = 4
 
@@ -334,6 +335,8 @@ class Bench:
         self.rr_depth = rr_depth
         self.cc_latencies = cc_latencies
         self.wdog_scl = wdog_scl
+        self.wdog_driven = wdog_scl
+        self.wdog_before = wdog_scl
         self.scl_enable = scl_enable
         self.job_ready_rate = job_ready_rate
         self.start_together = start_together
@@ -355,6 +358,7 @@ class Bench:
         self.discards = {"scl0": 0, "scl1": 0, "bp": 0}
         self.expiries = 0
         self.engine_expiries = {"scl0": 0, "scl1": 0}
+        self.expiry_log = []
         self.most_passes = {"scl": 0, "bp": 0}
         self.both_busy = 0
         self.both_scl_busy = 0
@@ -500,6 +504,8 @@ class Bench:
         dut.abort_hp.value = int(self.abort[RING_HP])
         dut.abort_np.value = int(self.abort[RING_NP])
         dut.wdog_scl.value = self.wdog_scl
+        self.wdog_before = self.wdog_driven
+        self.wdog_driven = self.wdog_scl
         dut.scl_enable.value = self.scl_enable
 
         # Rate recovery
@@ -895,15 +901,18 @@ class Bench:
         engine.next_free_low = self.rng.randint(0, 3)
 
     def check_watchdog(self, engine, pulse, cycle):
-        """An SCL watchdog expires when its engine has held a job for
-        WDOG_SCL cycles without a result and without an abort; the pulse
-        follows one cycle later."""
+        """An SCL watchdog counts the cycles of its engine's job from the
+        cycle after the start, and expires in the first cycle in which that
+        count of a job without a result and without an abort has reached
+        WDOG_SCL as driven in the same cycle. The pulse follows one cycle
+        later. The count saturates at the largest limit."""
         due = False
         if engine.job is not None and not engine.expired and not engine.aborted:
-            check = engine.accepted_at + 1 + self.wdog_scl
+            check = cycle - 1
+            count = min(check - engine.accepted_at - 1, WDOG_SATURATED)
             job = engine.job
             abort_seen = job.abort_cycle >= 0 and job.abort_cycle <= check
-            due = cycle == check + 1 and engine.result_at > check and not abort_seen
+            due = count >= self.wdog_before and engine.result_at > check and not abort_seen
         assert pulse == int(due), (
             f"{engine.name} watchdog pulse {pulse}, expected {int(due)} at cycle {cycle}")
         if pulse:
@@ -911,6 +920,7 @@ class Bench:
                 "watchdog expiry without the abort pulse")
             engine.expired = True
             self.expiries += 1
+            self.expiry_log.append((cycle, engine.name, engine.job))
             self.engine_expiries[engine.name] += 1
 
     def take_scl(self, engine, cycle):

@@ -5,6 +5,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from bsched_env import (BPC_NOT_RUN, BPC_RESOLVED, BPC_WATCHDOG, ENG_BP, ENG_NONE, RING_HP,
                         RING_NP, SCL_CODES, ST_ABORTED, ST_ERR_ECC, ST_ERR_WATCHDOG, ST_NOT_FOUND,
@@ -365,3 +366,227 @@ async def test_bp_list_fields(dut):
             assert result["bp_extra"] == first.bp_extra
         else:
             assert result["bp_extra"] == 0 and job.bp_starts == 0
+
+
+# ---------------------------------------------------------------------------
+# SCL limit written during a job
+# ---------------------------------------------------------------------------
+LIMIT_HIGH = 400
+LIMIT_LARGEST = (1 << 20) - 1
+
+
+class LimitWrites:
+    """WDOG_SCL as the test drives it, by the first cycle of each value."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.writes = [(0, bench.wdog_scl)]
+
+    def write(self, value):
+        # seen by the scheduler from the next cycle on
+        self.bench.wdog_scl = value
+        self.writes.append((self.bench.cycle + 1, value))
+
+    def at(self, cycle):
+        value = self.writes[0][1]
+        for first, written in self.writes:
+            if first <= cycle:
+                value = written
+        return value
+
+    def expected_pulse(self, accepted, last):
+        """Pulse cycle of a job taken in cycle `accepted`: one cycle after the
+        first compare of its count with the limit of the same cycle that finds
+        the count at or above it."""
+        for cycle in range(accepted + 1, last + 1):
+            if cycle - accepted - 1 >= self.at(cycle):
+                return cycle + 1
+        return None
+
+
+def pulses_of(bench, job):
+    return [(cycle, name) for cycle, name, expired in bench.expiry_log if expired is job]
+
+
+async def scl_pass_start(bench, job, pass_index, limit_cycles):
+    """Steps until an SCL engine takes the given pass of the job."""
+    start = bench.cycle
+    while True:
+        engines = [engine for engine in bench.scl_engines
+                   if engine.job is job and job.pass_index == pass_index]
+        if engines:
+            return engines[0]
+        assert bench.cycle - start < limit_cycles, f"job {job.number} pass {pass_index} not started"
+        await bench.step()
+
+
+async def limit_pass(bench, limits, job, pass_index, plan, after):
+    """Runs one hanging SCL pass under a limit plan: the base limit from
+    before the start, a write of `value` seen in the first cycle whose count
+    is `count`, and for a dip the base again one cycle later. After the
+    pulse the limit goes to `after` for the next pass."""
+    name, base, count, value = plan
+    limits.write(base)
+    engine = await scl_pass_start(bench, job, pass_index, 2000)
+    accepted = engine.accepted_at
+    while bench.cycle - accepted < count:
+        await bench.step()
+    limits.write(value)
+    await bench.step()
+    if name == "dip":
+        limits.write(base)
+    last = accepted + max(base, value) + 4
+    while not pulses_of(bench, job)[pass_index:] and bench.cycle <= last:
+        await bench.step()
+    seen = pulses_of(bench, job)
+    assert len(seen) == pass_index + 1, (
+        f"{name}: job {job.number} pass {pass_index} pulses {seen}, none by cycle {last}")
+    pulse, engine_name = seen[pass_index]
+    expected = limits.expected_pulse(accepted, pulse)
+    assert engine_name == engine.name and pulse == expected, (
+        f"{name}: job {job.number} pass {pass_index} on {engine_name}, taken in cycle {accepted}, "
+        f"limit {base} then {value} from count {count}: pulse in cycle {pulse}, expected {expected}")
+    limits.write(after)
+
+
+@cocotb.test()
+async def test_scl_limit_written(dut):
+    """WDOG_SCL written while an SCL job runs is compared as it stands: lowered
+    below the count (to 0, 1, a quarter, a third, the count less one) or to
+    the count, the job expires at once; lowered to a count not yet reached,
+    or raised, it expires when the count gets there; a one-cycle dip below
+    the count expires it, and a write in the cycle of the pulse changes
+    nothing. Each job expires twice and ends with ERR_WATCHDOG."""
+    bench = Bench(dut, seed=24, watchdog_cycles=60000, wdog_scl=LIMIT_HIGH, res_ready_rate=1.0,
+                  cc_latencies=(2, 8, 30))
+    await bench.start()
+    rng = random.Random(24)
+    limits = LimitWrites(bench)
+    plans = []
+    for _ in range(2):
+        count = rng.randint(24, 90)
+        plans += [
+            ("zero", LIMIT_HIGH, count, 0),
+            ("one", LIMIT_HIGH, count, 1),
+            ("quarter", LIMIT_HIGH, count, count // 4),
+            ("third", LIMIT_HIGH, count, count // 3),
+            ("count_less_one", LIMIT_HIGH, count, count - 1),
+            ("count", LIMIT_HIGH, count, count),
+            ("count_plus_one", LIMIT_HIGH, count, count + 1),
+            ("ahead", LIMIT_HIGH, count, count + rng.randint(20, 80)),
+            ("raised", 100, count, 100 + rng.randint(1, 150)),
+            ("dip", LIMIT_HIGH, count, count // 2),
+            ("pulse_lowered", 60, 61, 1),
+            ("pulse_raised", 60, 61, 200),
+        ]
+    rng.shuffle(plans)
+    expected_expiries = bench.expiries
+    for number in range(len(plans) // 2):
+        job = make_job(rng, number, RING_HP if number % 3 else RING_NP, {"ok": 1})
+        for step in job.passes:
+            step.scl = "hang"
+            step.rr_cycles = 10
+        first, second = plans[2 * number], plans[2 * number + 1]
+        limits.write(first[1])
+        bench.add(job)
+        await limit_pass(bench, limits, job, 0, first, second[1])
+        await limit_pass(bench, limits, job, 1, second, LIMIT_HIGH)
+        await bench.run()
+        expected_expiries += 2
+        result = job.result
+        assert result["status"] == ST_ERR_WATCHDOG and result["retried"] == 1, (
+            f"job {job.number}: {result}")
+        assert result["engine"] in SCL_CODES and job.scl_starts == 2
+    assert bench.expiries == expected_expiries
+
+
+@cocotb.test()
+async def test_scl_limit_written_both_busy(dut):
+    """WDOG_SCL lowered between the counts of the jobs that both SCL engines
+    run expires the older job at once and the younger one when its count
+    reaches the new limit."""
+    bench = Bench(dut, seed=25, watchdog_cycles=80000, wdog_scl=LIMIT_HIGH, res_ready_rate=1.0,
+                  cc_latencies=(2, 8), rr_ready_rate=1.0, rr_depth=2, next_free_rate=1.0)
+    await bench.start()
+    rng = random.Random(25)
+    limits = LimitWrites(bench)
+    split = 0
+    for trial in range(8):
+        limits.write(LIMIT_HIGH)
+        pair = [make_job(rng, 2 * trial + index, RING_HP, {"ok": 1}) for index in range(2)]
+        for job in pair:
+            job.passes[0].scl = "hang"
+            job.passes[0].rr_cycles = rng.choice([2, 10, 30])
+            bench.add(job)
+
+        # both jobs running, one in each engine
+        starts = {}
+        while len(starts) < 2:
+            assert not any(pulses_of(bench, job) for job in pair), f"trial {trial}: expired early"
+            await bench.step()
+            for engine in bench.scl_engines:
+                if engine.job in pair:
+                    starts[engine.job.number] = (engine.name, engine.accepted_at)
+        older, younger = sorted(accepted for _, accepted in starts.values())
+        wait = rng.randint(5, 40)
+        while bench.cycle - younger < wait:
+            await bench.step()
+        count_older, count_younger = bench.cycle - older, bench.cycle - younger
+        if count_older - count_younger >= 2:
+            value = rng.randint(count_younger + 1, count_older - 1)
+            split += 1
+        else:
+            value = max(count_younger - 1, 0)
+        limits.write(value)
+        while not all(pulses_of(bench, job) for job in pair):
+            assert bench.cycle <= older + LIMIT_HIGH + 4, f"trial {trial}: a pulse is missing"
+            await bench.step()
+        limits.write(LIMIT_HIGH)
+        for job in pair:
+            name, accepted = starts[job.number]
+            (pulse, pulse_engine), = pulses_of(bench, job)
+            expected = limits.expected_pulse(accepted, pulse)
+            assert pulse_engine == name and pulse == expected, (
+                f"trial {trial}: job {job.number} on {name} taken in cycle {accepted}, limit "
+                f"{value} from cycle {limits.writes[-2][0]}: pulse on {pulse_engine} in cycle "
+                f"{pulse}, expected {expected}")
+        await bench.run()
+        for job in pair:
+            assert job.result["status"] == ST_OK and job.result["retried"] == 1, (
+                f"job {job.number}: {job.result}")
+    assert split >= 4, f"the limit fell between the two counts in {split} trials"
+
+
+@cocotb.test()
+async def test_scl_limit_largest(dut):
+    """The largest WDOG_SCL expires a hanging SCL job in the cycle after the
+    engine's count reaches it, at the top of the count's range."""
+    bench = Bench(dut, seed=26, watchdog_cycles=LIMIT_LARGEST + 20000, wdog_scl=LIMIT_LARGEST,
+                  res_ready_rate=1.0, cc_latencies=(2, 8))
+    await bench.start()
+    rng = random.Random(26)
+    limits = LimitWrites(bench)
+    job = make_job(rng, 0, RING_HP, {"ok": 1})
+    job.passes[0].scl = "hang"
+    job.passes[0].rr_cycles = 10
+    job.passes[1].scl_cycles = 40
+    bench.add(job)
+    engine = await scl_pass_start(bench, job, 0, 2000)
+    accepted = engine.accepted_at
+
+    # Nothing else moves while the job hangs, so the bench skips most of the
+    # count with its inputs held. ClockCycles ends on a rising edge, so the
+    # bench's count moves by one less before its next step.
+    skip = LIMIT_LARGEST - 40
+    await ClockCycles(dut.clk, skip)
+    bench.cycle += skip - 1
+    await bench.step()
+    assert not pulses_of(bench, job) and engine.job is job
+    while not pulses_of(bench, job) and bench.cycle <= accepted + LIMIT_LARGEST + 4:
+        await bench.step()
+    (pulse, name), = pulses_of(bench, job)
+    assert name == engine.name and pulse == limits.expected_pulse(accepted, pulse), (
+        f"{name} taken in cycle {accepted}: pulse in cycle {pulse}")
+    assert pulse == accepted + LIMIT_LARGEST + 2
+    await bench.run()
+    assert job.result["status"] == ST_OK and job.result["retried"] == 1
