@@ -245,6 +245,10 @@ T59   Top level: two or three occasions fetched     ``top_setup_scan``    No rea
       up again at once or after its reads, then                           occasion, records vs
       new candidates from slot 0                                          model, ``HP_CI`` counts
                                                                           the new descriptors
+T60   Top level: ``WDOG_SCL`` written while SCL     ``top_wdog_write``,   Records vs model,
+      jobs decode, lowered below and above the age  ``bsched_bp``         ``WDOG_EXP``, interrupt
+      reached, near the decode end and raised, one                        cause, expiry cycle by
+      and two engines                                                     the limit as it stands
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
