@@ -249,6 +249,10 @@ T60   Top level: ``WDOG_SCL`` written while SCL     ``top_wdog_write``,   Record
       jobs decode, lowered below and above the age  ``bsched_bp``         ``WDOG_EXP``, interrupt
       reached, near the decode end and raised, one                        cause, expiry cycle by
       and two engines                                                     the limit as it stands
+T61   Top level: ``WDOG_BP``, ``WDOG_UCI``, BP      ``top_reg_midjob``    Records vs model with the
+      settings, ``QUANT_M``, ``WDOG_SCL``,                                values of acceptance, no
+      ``SCL_EN`` and ``IRQ_ENABLE`` written while                         expiry from a limit taken
+      jobs run, and before a retry is accepted                            at acceptance, interrupt
 ====  ============================================  ====================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
