@@ -40,220 +40,224 @@ compare with a registered copy of its own.
 The planned tests are listed in the following table, with the run that holds each. The
 README states which of them pass in the current build.
 
-====  ============================================  ====================  =========================
-No.   Test                                          Run                   Checks
-====  ============================================  ====================  =========================
-T1    SECDED: every single and double error         ``common_*``          Correction and detection
-T2    FIFO and RAM wrappers, random traffic         ``common_*``          Data, flags, checker
-T3    Sorter: random, ties, saturated, invalid      ``sorter``            L smallest, order, ties
-T4    CRC calculator and final check                ``crc``               py3gpp's CRC
-T5    DMA: unaligned, 4 KB, errors, backpressure,   ``dma``               Data, bursts, priority,
-      reset in mid-traffic                                                outstanding reads
-T6    Registers, field checks, records, abort,      ``front_*``           Interface sections 3 to 6
+====  ============================================  ======================  =========================
+No.   Test                                          Run                     Checks
+====  ============================================  ======================  =========================
+T1    SECDED: every single and double error         ``common_*``            Correction and detection
+T2    FIFO and RAM wrappers, random traffic         ``common_*``            Data, flags, checker
+T3    Sorter: random, ties, saturated, invalid      ``sorter``              L smallest, order, ties
+T4    CRC calculator and final check                ``crc``                 py3gpp's CRC
+T5    DMA: unaligned, 4 KB, errors, backpressure,   ``dma``                 Data, bursts, priority,
+      reset in mid-traffic                                                  outstanding reads
+T6    Registers, field checks, records, abort,      ``front_*``             Interface sections 3 to 6
       full completion ring, descriptor errors
-T7    Rate recovery over N, modes, boundary,        ``ratercv``           Model slot contents
+T7    Rate recovery over N, modes, boundary,        ``ratercv``             Model slot contents
       saturation, linked combining
-T8    Store: arbitration, injected errors           ``llr_store``         Data, ECC flags
-T9    Code construction over every DCI K and PBCH   ``codecon``           Model tables, ROM vs
-                                                                          py3gpp
-T10   Scheduler: order, priority bound, slot        ``bsched``            One result per job
+T8    Store: arbitration, injected errors           ``llr_store``           Data, ECC flags
+T9    Code construction over every DCI K and PBCH   ``codecon``             Model tables, ROM vs
+                                                                            py3gpp
+T10   Scheduler: order, priority bound, slot        ``bsched``              One result per job
       reuse, abort, read errors, all-zero, retry,
       ``Q_SHIFT`` of each ending
-T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead    ``scl``,              Survivors after each
-      marks, a list ended by a kill or by a sort,   ``scl_short_reset``   sort, results, kills,
-      a one-cycle reset at the end of a channel                           dead marks
+T11   SCL at L = 1, 2, 4, 8, N = 32 to 512, dead    ``scl``,                Survivors after each
+      marks, a list ended by a kill or by a sort,   ``scl_short_reset``     sort, results, kills,
+      a one-cycle reset at the end of a channel                             dead marks
       load
-T12   SCL latency, N = 512, K = 164, L = 8          ``scl``               Cycle count
-T13   Top level: DCI and PBCH, noise-free and       ``top_*``             Records vs model and
-      AWGN, L = 1                                                         py3gpp payloads
-T14   Top level: field errors, SLVERR and DECERR,   ``top_*``             Records, drained state
+T12   SCL latency, N = 512, K = 164, L = 8          ``scl``                 Cycle count
+T13   Top level: DCI and PBCH, noise-free and       ``top_*``               Records vs model and
+      AWGN, L = 1                                                           py3gpp payloads
+T14   Top level: field errors, SLVERR and DECERR,   ``top_*``               Records, drained state
       abort during a burst, full completion ring
-T15   Top level: reset in mid-traffic, APB access   ``top_*``             Design review R7
+T15   Top level: reset in mid-traffic, APB access   ``top_*``               Design review R7
       in the first cycle after reset
-T16   Top level: random jobs with backpressure and  ``top_*``             Scoreboard
+T16   Top level: random jobs with backpressure and  ``top_*``               Scoreboard
       random initial datapath state
-T17   Formal: completion ordering, record tags and  ``make formal``       k-induction, depth 2,
-      fields of every record kind, phase after      (``rob_order``)       reorder buffers 2 + 2, 4
-      body, at the reorder buffers and the                                + 2 and 16 + 4
+T17   Formal: completion ordering, record tags and  ``make formal``         k-induction, depth 2,
+      fields of every record kind, phase after      (``rob_order``)         reorder buffers 2 + 2, 4
+      body, at the reorder buffers and the                                  + 2 and 16 + 4
       completion writer
-T18   Formal: pointer memory no-alias rule          ``make formal``       k-induction, depth 8, 4
-                                                    (``scl_ptr``)         paths, 3 stages
-T19   BP engine: every iteration's decisions,       ``bp*``               Model trace and result,
-      classes, shifts, scales, watchdog, abort,                           iteration time, channel
-      the qualifying test of a CRC pass (the first                        bank of each attempt
+T18   Formal: pointer memory no-alias rule          ``make formal``         k-induction, depth 8, 4
+                                                    (``scl_ptr``)           paths, 3 stages
+T19   BP engine: every iteration's decisions,       ``bp*``                 Model trace and result,
+      classes, shifts, scales, watchdog, abort,                             iteration time, channel
+      the qualifying test of a CRC pass (the first                          bank of each attempt
       iteration alone in ``bp_term``); list mode
       (``bp_list``): perturbed reloads at N = 32
       to 512 in each rate-matching mode, fixed
       positions, each gate decision, watchdog,
       store error and abort in a later attempt,
       ``BP_LIST`` 0
-T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``,    Spec 5.3 reference,
-      cases R2, R6, R12 to R15, an occasion start   ``front_cmd_cov``     records
+T20   Occasion scan, groups, outcome cache, review  ``front_cmd_occ``,      Spec 5.3 reference,
+      cases R2, R6, R12 to R15, an occasion start   ``front_cmd_cov``       records
       fetched before a set-up that ended a scan
-T21   UCI encoder over A, N, modes, errors, abort   ``uci``               Model output image, cycle
-                                                                          bound
-T22   Error unit: counts, capture, injection        ``err``               Cycle model
-T23   Top level: BP, occasions, UCI, store upsets,  ``top_*``             Records vs model, cycle
-      occasion target, latency, reset rule                                targets
-T24   Top level: SCL watchdog at acceptance and in  ``top_watchdog``      Records, ``WDOG_EXP``,
-      mid-decode, one expiry then a decode, BP                            cause, reread LLRs
+T21   UCI encoder over A, N, modes, errors, abort   ``uci``                 Model output image, cycle
+                                                                            bound
+T22   Error unit: counts, capture, injection        ``err``                 Cycle model
+T23   Top level: BP, occasions, UCI, store upsets,  ``top_*``               Records vs model, cycle
+      occasion target, latency, reset rule                                  targets
+T24   Top level: SCL watchdog at acceptance and in  ``top_watchdog``        Records, ``WDOG_EXP``,
+      mid-decode, one expiry then a decode, BP                              cause, reread LLRs
       watchdog in mid-pass, UCI watchdog, a
       63-iteration BP pass under the reset limit
-T25   Top level: outcome cache upsets, corrected,   ``top_cache``         Records, ECC counts,
-      uncorrectable, and a three-bit upset that                           ``ECC_FIRST``,
-      the follower recheck catches                                        ``INTERNAL_ERR``, causes
-T26   Top level: corner cases of the requirements   ``top_corners`` and   Records vs model, cycles
+T25   Top level: outcome cache upsets, corrected,   ``top_cache``           Records, ECC counts,
+      uncorrectable, and a three-bit upset that                             ``ECC_FIRST``,
+      the follower recheck catches                                          ``INTERNAL_ERR``, causes
+T26   Top level: corner cases of the requirements   ``top_corners`` and     Records vs model, cycles
       (table below)                                 others
-T27   Top level: occasion member with its own       ``top_occ_visible``   Records by the rule of
-      ``OCC_START`` rejected with                                         interface section 5.3 and
-      ``ERR_OCC_VISIBLE``, grouped by the scan                            by the model
-T28   Top level: SCL latency, N = 512, K = 164, L   ``top_latency``       At most 1,200 cycles; BP
-      = 8, BP off, from the last LLR row stored to                        on reported beside it
+T27   Top level: occasion member with its own       ``top_occ_visible``     Records by the rule of
+      ``OCC_START`` rejected with                                           interface section 5.3 and
+      ``ERR_OCC_VISIBLE``, grouped by the scan                              by the model
+T28   Top level: SCL latency, N = 512, K = 164, L   ``top_latency``         At most 1,200 cycles; BP
+      = 8, BP off, from the last LLR row stored to                          on reported beside it
       the SCL decision
-T29   Formal: sorter selection                      ``make formal``       k-induction, every
-                                                    (``sorter_order``)    property at 4 lanes, the
-                                                                          first stage at 16
-T30   Formal: scheduler jobs and SCL watchdog       ``make formal``       k-induction, depth 16, 2
-                                                    (``bsched_jobs``)     and 3 slots
-T31   Top level: CI and CQ_PI read in the cycle     ``top_setup``         Read value 0, records
+T29   Formal: sorter selection                      ``make formal``         k-induction, every
+                                                    (``sorter_order``)      property at 4 lanes, the
+                                                                            first stage at 16
+T30   Formal: scheduler jobs and SCL watchdog       ``make formal``         k-induction, depth 16, 2
+                                                    (``bsched_jobs``)       and 3 slots
+T31   Top level: CI and CQ_PI read in the cycle     ``top_setup``           Read value 0, records
       after a set-up, cache flips that cancel
-T32   Top level: persistent injection into the      ``top_persist``       Records, counts, capture
+T32   Top level: persistent injection into the      ``top_persist``         Records, counts, capture
       store and the outcome cache
-T33   Top level: UCI at the largest E with one and  ``top_uci_limits``    Output image vs model,
-      two code blocks                                                     encode-time bound
-T34   Reduced engines of the layout (BP 32          ``bp_reduced``,       Model trace and results
+T33   Top level: UCI at the largest E with one and  ``top_uci_limits``      Output image vs model,
+      two code blocks                                                       encode-time bound
+T34   Reduced engines of the layout (BP 32          ``bp_reduced``,         Model trace and results
       elements, SCL L up to 2, N up to 128)         ``scl_reduced``
-T35   False reports of noise-only DCI candidates    ``make far``          Reports seen within the
-      (bit-exact model), mode 0 and the adaptive                          99 % Poisson bound of
-      mode at c = 16                                                      the allowance, estimate
-                                                                          within it; CRC tests per
-                                                                          candidate
-T36   Top level: SCL dead marks on noise and on     ``top_false``         Records vs model, SCL
-      decoded DCIs, an alive path pushed out,                             time of an early end, BP
-      every path killed at the first CRC bit,                             trace vs model, engine
-      scrambled bits in three leaves at E = 108, a                        handshakes
+T35   False reports of noise-only DCI candidates    ``make far``            Reports seen within the
+      (bit-exact model), mode 0 and the adaptive                            99 % Poisson bound of
+      mode at c = 16                                                        the allowance, estimate
+                                                                            within it; CRC tests per
+                                                                            candidate
+T36   Top level: SCL dead marks on noise and on     ``top_false``           Records vs model, SCL
+      decoded DCIs, an alive path pushed out,                               time of an early end, BP
+      every path killed at the first CRC bit,                               trace vs model, engine
+      scrambled bits in three leaves at E = 108, a                          handshakes
       BP CRC pass that does not count, empty slots
       and an empty leader, demapper scales 2 to 8
-T37   Top level, both SCL engines: busy at once,    ``top_scl2``,         Records vs model, ENGINE,
-      an engine disabled in mid-traffic, a write    ``top_scl2_errors``   commits and starts per
-      of 0 to ``SCL_EN``, watchdog and store upset                        engine, choice rule,
-      on each engine, abort with both busy, PBCH                          ``WDOG_EXP``,
-      beside DCI, occasions with followers                                ``ECC_FIRST.ENGINE``
-T38   Top level: random jobs, groups and            ``top_scl2_random``   Scoreboard, both ENGINE
-      ``SCL_EN`` writes, with backpressure                                codes seen
-T39   Top level: carrier-aggregation occasion, two  ``top_occasion_ca``   At most 61,440 cycles;
-      cells of 48 candidates, BP on for the first;  (``_s2``, ``_s3``,    slot occupancy reported
+T37   Top level, both SCL engines: busy at once,    ``top_scl2``,           Records vs model, ENGINE,
+      an engine disabled in mid-traffic, a write    ``top_scl2_errors``     commits and starts per
+      of 0 to ``SCL_EN``, watchdog and store upset                          engine, choice rule,
+      on each engine, abort with both busy, PBCH                            ``WDOG_EXP``,
+      beside DCI, occasions with followers                                  ``ECC_FIRST.ENGINE``
+T38   Top level: random jobs, groups and            ``top_scl2_random``     Scoreboard, both ENGINE
+      ``SCL_EN`` writes, with backpressure                                  codes seen
+T39   Top level: carrier-aggregation occasion, two  ``top_occasion_ca``     At most 61,440 cycles;
+      cells of 48 candidates, BP on for the first;  (``_s2``, ``_s3``,      slot occupancy reported
       with SCL1 off and BP on for both              ``_side``)
-T40   Top level: SCL latency on each engine while   ``top_latency_ca``    At most 1,200 cycles;
-      the other engine loads and BP and UCI builds  (``_short``)          contention reached in
-      are pending (design review R24)                                     every trial
-T41   Top level: UCI jobs beside a steady DCI load  ``top_uci_wait``      Records vs model, no
-      with BP on and off that keeps both SCL                              ``WDOG_EXP``, build rank
-      engines and BP busy, with N = 512 and with N                        at every take, UCI and
-      = 64 SCL jobs, ``WDOG_UCI`` at reset and                            SCL waits within the
-      just above the wait and encode bounds                               code-construction bounds
+T40   Top level: SCL latency on each engine while   ``top_latency_ca``      At most 1,200 cycles;
+      the other engine loads and BP and UCI builds  (``_short``)            contention reached in
+      are pending (design review R24)                                       every trial
+T41   Top level: UCI jobs beside a steady DCI load  ``top_uci_wait``        Records vs model, no
+      with BP on and off that keeps both SCL                                ``WDOG_EXP``, build rank
+      engines and BP busy, with N = 512 and with N                          at every take, UCI and
+      = 64 SCL jobs, ``WDOG_UCI`` at reset and                              SCL waits within the
+      just above the wait and encode bounds                                 code-construction bounds
       (design review R29)
-T42   Top level: SCL commits beside an aged UCI     ``top_uci_wait_r30``  SCL build right after the
-      request and a waiting BP request (design                            build in progress and the
-      review R30)                                                         other engine's
-T43   Top level: DCI candidates beside UCI jobs     ``top_uci_queue``     BP or an SCL engine busy
-      queued on the normal ring                                           whenever a candidate
-                                                                          waits, within 300 cycles
-T44   Top level, BP list mode: DCIs and a PBCH      ``top_bp_list``       Records vs model, BP
-      resolved at attempts 1 to 3, the gate                               trace with its attempt vs
-      allowing and refusing each class, a group                           the model and a second
-      whose follower copies ``BP_EXTRA``, a store                         implementation, BP jobs,
-      error on the SCL load after four attempts                           ``ECC_UNCORR``,
-      (design review R33) and on the reload of                            ``WDOG_EXP``, register
-      attempts 1 and 3, ``ERR_BP`` at L = 1 and 2,                        values
+T42   Top level: SCL commits beside an aged UCI     ``top_uci_wait_r30``    SCL build right after the
+      request and a waiting BP request (design                              build in progress and the
+      review R30)                                                           other engine's
+T43   Top level: DCI candidates beside UCI jobs     ``top_uci_queue``       BP or an SCL engine busy
+      queued on the normal ring                                             whenever a candidate
+                                                                            waits, within 300 cycles
+T44   Top level, BP list mode: DCIs and a PBCH      ``top_bp_list``         Records vs model, BP
+      resolved at attempts 1 to 3, the gate                                 trace with its attempt vs
+      allowing and refusing each class, a group                             the model and a second
+      whose follower copies ``BP_EXTRA``, a store                           implementation, BP jobs,
+      error on the SCL load after four attempts                             ``ECC_UNCORR``,
+      (design review R33) and on the reload of                              ``WDOG_EXP``, register
+      attempts 1 and 3, ``ERR_BP`` at L = 1 and 2,                          values
       ``BP_LIST`` with BP off and 0, the all-zero
       rule on the first attempt only, registers,
       seed and amplitude, the watchdog restarted
       and expiring in a later attempt
-T45   Top level: occasion and carrier-aggregation   ``top_occasion_*``    At most 61,440 cycles,
-      targets with ``BP_LIST`` 3 on every BP                              worst of three seeds;
-      candidate (design review R31), in the runs                          extra attempts reported
+T45   Top level: occasion and carrier-aggregation   ``top_occasion_*``      At most 61,440 cycles,
+      targets with ``BP_LIST`` 3 on every BP                                worst of three seeds;
+      candidate (design review R31), in the runs                            extra attempts reported
       ``top_occasion_target_list`` and
       ``top_occasion_ca_list``
                                                     (``_s2``, ``_s3``)
-T46   Top level: random jobs in the BP list mode,   ``top_random_list_``  Scoreboard, followers'
-      ``BP_LIST`` 0 to 3 and ``ERR_BP``, list       ``s1``, ``_s2``       BP fields, the value
-      registers written at idle and in flight,                            taken at BP acceptance,
-      groups, UCI, aborts, store and cache upsets,                        every list-mode path
-      both SCL engines, backpressure                                      reached
-T47   Top level: PBCH and single-RNTI DCI slots     ``top_false_list``    Records and BP trace vs
-      that carry no codeword, weak (K or more                             model and the list-mode
-      small nonzero LLRs) or of AWGN far below the                        reference, no report
+T46   Top level: random jobs in the BP list mode,   ``top_random_list_``    Scoreboard, followers'
+      ``BP_LIST`` 0 to 3 and ``ERR_BP``, list       ``s1``, ``_s2``         BP fields, the value
+      registers written at idle and in flight,                              taken at BP acceptance,
+      groups, UCI, aborts, store and cache upsets,                          every list-mode path
+      both SCL engines, backpressure                                        reached
+T47   Top level: PBCH and single-RNTI DCI slots     ``top_false_list``      Records and BP trace vs
+      that carry no codeword, weak (K or more                               model and the list-mode
+      small nonzero LLRs) or of AWGN far below the                          reference, no report
       operating point, ``BP_LIST`` 0 and 3,
       ``BP_SHIFT`` 0 to 2, each PBCH slot also
       with BP off
-T48   Top level: UCI jobs beside BP-off DCI         ``top_uci_regime``    D of 200 to 739 cycles,
-      candidates of N = 128 and 256 that bring                            waits within the bounds
-      each engine's SCL requests 200 to 740 cycles                        at that D, records vs
-      apart, and a UCI request aged by four SCL                           model, no ``WDOG_EXP``,
-      builds taken ahead of an SCL request                                the aged take reached
-T49   Top level: admission rate of each ring, with  ``top_ring_rate``     Records vs model and the
-      trains of descriptors that fail a field                             check table, cycles per
-      check on each ring alone and on both at                             record in steady state,
-      once, and trains of valid UCI jobs on the                           figures reported without
-      normal ring                                                         a target
-T50   SCL jobs that end with 2 to L alive paths at  ``scl_alive``,        List events and results
-      L = 2, 4 and 8, alive paths of equal metric,  ``top_scl_alive``     vs model, the alive path
-      and a dead path of smaller metric than every                        of smallest metric
-      alive path at the end                                               reported, dead paths at
-                                                                          the end per engine
-T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``,    A UCI request aged by
-      BP-off DCI candidates (K = E = 36, N = 64,    ``top_uci_aging_``    four SCL builds taken
-      L = 1) on both SCL engines, queued behind     ``steady``            ahead of an SCL request,
-      two long jobs and in a steady load                                  waits within the bounds,
-                                                                          records vs model
-T52   Top level, adaptive quantization: each shift  ``top_quant``,        Records vs model with
-      from -2 to +4 in each rate-matching mode,     ``top_quant_jobs``    ``Q_SHIFT``, METRIC at
-      ties of the shift rule, bytes of -128, slots                        the accumulator bound,
-      emptied by the gain, the linked pair of                             UCI output image
+T48   Top level: UCI jobs beside BP-off DCI         ``top_uci_regime``      D of 200 to 739 cycles,
+      candidates of N = 128 and 256 that bring                              waits within the bounds
+      each engine's SCL requests 200 to 740 cycles                          at that D, records vs
+      apart, and a UCI request aged by four SCL                             model, no ``WDOG_EXP``,
+      builds taken ahead of an SCL request                                  the aged take reached
+T49   Top level: admission rate of each ring, with  ``top_ring_rate``       Records vs model and the
+      trains of descriptors that fail a field                               check table, cycles per
+      check on each ring alone and on both at                               record in steady state,
+      once, and trains of valid UCI jobs on the                             figures reported without
+      normal ring                                                           a target
+T50   SCL jobs that end with 2 to L alive paths at  ``scl_alive``,          List events and results
+      L = 2, 4 and 8, alive paths of equal metric,  ``top_scl_alive``       vs model, the alive path
+      and a dead path of smaller metric than every                          of smallest metric
+      alive path at the end                                                 reported, dead paths at
+                                                                            the end per engine
+T51   Top level: UCI jobs beside the shortest       ``top_uci_aging``,      A UCI request aged by
+      BP-off DCI candidates (K = E = 36, N = 64,    ``top_uci_aging_``      four SCL builds taken
+      L = 1) on both SCL engines, queued behind     ``steady``              ahead of an SCL request,
+      two long jobs and in a steady load                                    waits within the bounds,
+                                                                            records vs model
+T52   Top level, adaptive quantization: each shift  ``top_quant``,          Records vs model with
+      from -2 to +4 in each rate-matching mode,     ``top_quant_jobs``      ``Q_SHIFT``, METRIC at
+      ties of the shift rule, bytes of -128, slots                          the accumulator bound,
+      emptied by the gain, the linked pair of                               UCI output image
       design review R35, groups split by
       ``QUANT``, followers, retries after a store
       error and an SCL expiry, abort in
       mid-accumulation, ``QUANT_M`` between jobs,
       PBCH, UCI with ``QUANT`` set
-T53   Top level: random jobs with the adaptive      ``top_random_``       Scoreboard
+T53   Top level: random jobs with the adaptive      ``top_random_``         Scoreboard
       mode mixed in, demapper scales 1 to 16,       ``quant_s1``,
       ``QUANT_M`` written at idle, aborts, upsets   ``_s2``
-T54   Top level: occasion and carrier-aggregation   ``top_occasion_*_``   At most 61,440 cycles,
-      targets with ``QUANT`` 1 on every candidate   ``quant`` (``_s2``,   worst of three seeds
+T54   Top level: occasion and carrier-aggregation   ``top_occasion_*_``     At most 61,440 cycles,
+      targets with ``QUANT`` 1 on every candidate   ``quant`` (``_s2``,     worst of three seeds
                                                     ``_s3``)
-T55   Top level: UCI jobs stopped in their output   ``top_uci_stop``,     Every burst offered gets
-      writes by an abort, a UCI expiry and a write  ``uci``               all its beats, records vs
-      error, swept over a burst period, and in                            model, drain, next job
-      their payload read                                                  exact, stop bound
-T56   Top level: abort, disable, set-up, occasion   ``top_ring_stop``     No descriptor or scan
-      scan cut by an abort, completion-write error  (``_long``)           read offered after the
-      and aborts after it, on both rings                                  stop, one record each,
-                                                                          no drain after FATAL
-T57   Top level: one-cycle resets with every path   ``top_scl_edges``,    Records vs model with
-      dead in both SCL lists, SCL expiries in       ``scl_short_reset``,  every checker on
+T55   Top level: UCI jobs stopped in their output   ``top_uci_stop``,       Every burst offered gets
+      writes by an abort, a UCI expiry and a write  ``uci``                 all its beats, records vs
+      error, swept over a burst period, and in                              model, drain, next job
+      their payload read                                                    exact, stop bound
+T56   Top level: abort, disable, set-up, occasion   ``top_ring_stop``       No descriptor or scan
+      scan cut by an abort, completion-write error  (``_long``)             read offered after the
+      and aborts after it, on both rings                                    stop, one record each,
+                                                                            no drain after FATAL
+T57   Top level: one-cycle resets with every path   ``top_scl_edges``,      Records vs model with
+      dead in both SCL lists, SCL expiries in       ``scl_short_reset``,    every checker on
       mid-decode with the next job behind           ``crc_track``
-T58   Top level: an occasion scan paused by a       ``top_scan_disable``  No descriptor or scan
-      ring disable 0 to 60 cycles after the start                         read offered while
-      read or 0 to 24 after the first scan read,                          disabled, each slot
-      enabled again 0 to 200 cycles later                                 read and scanned once,
-                                                                          CI held until the scan
-                                                                          ends, records vs model
-T59   Top level: two or three occasions fetched     ``top_setup_scan``    No read while disabled,
-      ahead of their scans, the ring disabled 0 to                        one record each, no
-      60 cycles after the first scan read and set                         follower in a cut
-      up again at once or after its reads, then                           occasion, records vs
-      new candidates from slot 0                                          model, ``HP_CI`` counts
-                                                                          the new descriptors
-T60   Top level: ``WDOG_SCL`` written while SCL     ``top_wdog_write``,   Records vs model,
-      jobs decode, lowered below and above the age  ``bsched_bp``         ``WDOG_EXP``, interrupt
-      reached, near the decode end and raised, one                        cause, expiry cycle by
-      and two engines                                                     the limit as it stands
-T61   Top level: ``WDOG_BP``, ``WDOG_UCI``, BP      ``top_reg_midjob``    Records vs model with the
-      settings, ``QUANT_M``, ``WDOG_SCL``,                                values of acceptance, no
-      ``SCL_EN`` and ``IRQ_ENABLE`` written while                         expiry from a limit taken
-      jobs run, and before a retry is accepted                            at acceptance, interrupt
-====  ============================================  ====================  =========================
+T58   Top level: an occasion scan paused by a       ``top_scan_disable``    No descriptor or scan
+      ring disable 0 to 60 cycles after the start                           read offered while
+      read or 0 to 24 after the first scan read,                            disabled, each slot
+      enabled again 0 to 200 cycles later                                   read and scanned once,
+                                                                            CI held until the scan
+                                                                            ends, records vs model
+T59   Top level: two or three occasions fetched     ``top_setup_scan``      No read while disabled,
+      ahead of their scans, the ring disabled 0 to                          one record each, no
+      60 cycles after the first scan read and set                           follower in a cut
+      up again at once or after its reads, then                             occasion, records vs
+      new candidates from slot 0                                            model, ``HP_CI`` counts
+                                                                            the new descriptors
+T60   Top level: ``WDOG_SCL`` written while SCL     ``top_wdog_write``,     Records vs model,
+      jobs decode, lowered below and above the age  ``bsched_bp``           ``WDOG_EXP``, interrupt
+      reached, near the decode end and raised, one                          cause, expiry cycle by
+      and two engines                                                       the limit as it stands
+T61   Top level: ``WDOG_BP``, ``WDOG_UCI``, BP      ``top_reg_midjob``      Records vs model with the
+      settings, ``QUANT_M``, ``WDOG_SCL``,                                  values of acceptance, no
+      ``SCL_EN`` and ``IRQ_ENABLE`` written while                           expiry from a limit taken
+      jobs run, and before a retry is accepted                              at acceptance, interrupt
+T62   Top level: disable, abort and set-up of       ``top_stop_withdraw``,  No descriptor read
+      each ring 0 to 12 cycles after a PI write,    ``dma``                 offered after the stop,
+      with descriptor reads waiting in the block                            one record each, next
+      (ARREADY low 80 %), on both simulators                                job vs model
+====  ============================================  ======================  =========================
 
 The corner cases of the requirements are held by the top-level tests in the following table.
 

@@ -113,7 +113,7 @@ formal-task/%:
 COV_OUT        := build/coverage
 COV_TARGET     := 90
 COV_SELECT     ?= --group unit --exclude-tag long
-COV_TOP_RUNS   ?= top_random_s1 top_occasion top_uci
+COV_TOP_RUNS   ?= top_random_s1 top_occasion top_uci top_ring_stop top_stop_withdraw
 COV_JOBS       ?= $(JOBS)
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_POINTS     := dv/coverage/cover_points.py

@@ -425,9 +425,10 @@ hang.
   proved on the DMA engine. It assumes that the client is
   stopped only while the fetch is, which was traced through the command
   processor and register file and is not proved. The completion-order
-  harnesses still tie the withdrawal to 0, and the DMA unit run drives no
-  stop; `top_ring_stop` and `top_scan_disable` check withdrawal at the
-  ports. The bounded check of `cmd_order` and its occasion cover are not
+  harnesses still tie the withdrawal to 0. The DMA unit run `dma` stops
+  the normal ring's descriptor client alone, and `top_ring_stop`,
+  `top_stop_withdraw` and `top_scan_disable` check withdrawal at the ports,
+  the first two also on the coverage simulator in `make coverage`. The bounded check of `cmd_order` and its occasion cover are not
   run by `make formal`, as before.
 - Around a ring set-up, `top_setup_scan` cannot tell at the ports which
   members of an occasion scanned whole before the set-up the block had
