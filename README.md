@@ -86,7 +86,7 @@ runs `make ci`.
 
 ## Release
 
-This build is release 1.5.1, release 1.5 with the fixes below. Release 1.1
+This build is release 1.5.2, release 1.5 with the fixes below. Release 1.1
 added the false-report rules and release 1.2 the second SCL engine for
 carrier aggregation. Release 1.3 replaces the list capacity of release 1.1 with dead marks: a path killed
 by a distributed-CRC check keeps its slot and competes in every sort by
@@ -123,9 +123,12 @@ their ring is aborted, disabled or set up, or halted by a completion-write
 error, and a ring aborted after such an error never drains. A disable
 pauses an occasion scan until the ring is enabled again, and an occasion
 start fetched before a ring set-up starts no scan of slots that firmware may
-have reused. Two bound checkers that stopped legal runs (a one-cycle reset
+have reused. Four bound checkers that stopped legal runs (a one-cycle reset
 after every SCL path died, a leaf fold of an ended SCL job meeting the next
-start) state the rule that holds. The port budgets of the unit layouts now add up to the
+start, `WDOG_SCL` lowered below the age of a running SCL job, a withdrawal by
+the normal ring's descriptor client on the coverage simulator) state the
+rule that holds, and the interface's bound on payload reads after an abort
+gives the second burst of a read split at a 4 KB line. The port budgets of the unit layouts now add up to the
 cycle, and `make pnr-top-check` times the paths between units on the routed
 units' timing models. The scheduler's abort inputs reach a result ready
 through fewer gates, and the DMA engine is laid out at 25 % utilization, so
@@ -422,14 +425,15 @@ hang.
   holds, the scan's share of the shared read client and a set-up that
   changes the base or size are outside it, and its client model follows the
   read client's stop rule in the unit description, which is not itself
-  proved on the DMA engine. It assumes that the client is
-  stopped only while the fetch is, which was traced through the command
-  processor and register file and is not proved. The completion-order
-  harnesses still tie the withdrawal to 0. The DMA unit run `dma` stops
-  the normal ring's descriptor client alone, and `top_ring_stop`,
-  `top_stop_withdraw` and `top_scan_disable` check withdrawal at the ports,
-  the first two also on the coverage simulator in `make coverage`. The bounded check of `cmd_order` and its occasion cover are not
-  run by `make formal`, as before.
+  proved on the DMA engine. It assumes that the client is stopped only while
+  the fetch is, which was traced through the command processor and register
+  file and is not proved. The completion-order harnesses still tie the
+  withdrawal to 0. The DMA unit run `dma` stops the normal ring's descriptor
+  client alone, and `top_ring_stop`, `top_stop_withdraw` and
+  `top_scan_disable` check withdrawal at the ports, the first two also on
+  the coverage simulator in `make coverage`. The bounded check of
+  `cmd_order` and its occasion cover are not run by `make formal`, as
+  before.
 - Around a ring set-up, `top_setup_scan` cannot tell at the ports which
   members of an occasion scanned whole before the set-up the block had
   already taken, so it accepts a follower record or an ungrouped one for
