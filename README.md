@@ -155,8 +155,8 @@ The checks and targets are given in the following table.
 |---|---|---|---|
 | Lint, Verilator `-Wall` and slang on the top | no warning | pass | `make lint` |
 | Elaboration by the synthesis tool's lint | no latch, loop, undriven or multiply driven net | pass | `make elab` |
-| Test runs, register header test and model self-checks | all pass | 126 runs with 669 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady`, each failing only by the miss that it names (last full run below) | `make test` |
-| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,520 of 5,540) and 99.1 % of branches (2,272 of 2,291), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of lines and 99.2 % of branches | `make coverage` |
+| Test runs, register header test and model self-checks | all pass | 129 runs with 695 tests, 707 model self-checks and 39 header checks; all pass but the known-issue runs `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady`, each failing only by the miss that it names (last full run below) | `make test` |
+| Line and branch coverage, every unit run and `top_random_s1`, `top_occasion`, `top_uci`, `top_ring_stop`, `top_stop_withdraw` | 90 % each, every unit on its own, exclusions with reasons | 99.6 % of lines (5,520 of 5,540) and 99.2 % of branches (2,274 of 2,291), 76 lines and 13 branches excluded; the lowest unit is `crc` at 93.1 % of lines and 96.4 % of branches, and `cmd` is at 100 % of lines and 99.5 % of branches | `make coverage` |
 | Cover points C1 to C28 and C40 to C48 over every top-level run of `make test` | every bin hit or excluded with a reason | 232 of 232 bins hit, 4 excluded with reasons (the known-issue runs left out) | `make coverage` |
 | Formal proofs (table below) | every task passes, none bounded | every task passes in the last full run (below), each within its 3,600 s task limit | `make formal` |
 | Mutants of the table (deliberate test bugs on copies) | killed, at most two waived | 87 rows: 77 killed, m12, m53, m57, m64, m73, m78, m79 and m82 proved equivalent, m11 and m22 waived. m84 to m96 were drawn on the lines that this build changed in the command processor, DMA engine, register file, UCI encoder and scheduler, and m28 left the table because its line is gone | `make mutants-ci` (the table's statuses by `make mutants`) |
@@ -264,7 +264,7 @@ held requests.
 | Descriptor fetch with a read client that withdraws unoffered requests at a stop (normal-ring build, no occasion holds): requests in ring order from CI below PI, completions with consecutive indices from CI across withdrawals, re-enables and set-ups, tracker level and reorder reservations equal to the reads still owed, nothing raised while stopped | trackers of 2, 4 and 16, rings of 2 to 6 slots (2 to 18 with 16) | k-induction, depth 4 (depth 2 with 16); cover reaches withdrawals of one and two requests and their re-read | proved |
 | Sorter: first stage and output valid | 16 lanes, 10-bit metrics | k-induction, depth 1 | proved |
 | Sorter keeps the L smallest valid lanes by (metric, lane), in order | 4 lanes, 10-bit metrics, L up to 8 | k-induction, depth 1 | proved |
-| Scheduler with BP and two SCL engines: one result per job, nothing lost, a slot released only after its result, each engine's watchdog exactly at its limit, each engine released within its bound, results taken in turn, the engine choice rule with `SCL_EN` free, a record's `BP_EXTRA` equal to that of the BP result that resolved or missed its job, BP offered its job's `BP_LIST` and a retried pass resumed at the attempt whose reload failed, rate recovery offered its job's `QUANT`, and a record's `Q_SHIFT` that of its job's last rate recovery when `OK` or `NOT_FOUND` and 0 otherwise | 2 slots and 3 slots | k-induction, depth 16 | proved |
+| Scheduler with BP and two SCL engines: one result per job, nothing lost, a slot released only after its result, each engine's watchdog in the first cycle that reaches its limit as it stands (`WDOG_SCL` free from 0 to 3 in every cycle), each engine released within its bound, results taken in turn, the engine choice rule with `SCL_EN` free, a record's `BP_EXTRA` equal to that of the BP result that resolved or missed its job, BP offered its job's `BP_LIST` and a retried pass resumed at the attempt whose reload failed, rate recovery offered its job's `QUANT`, and a record's `Q_SHIFT` that of its job's last rate recovery when `OK` or `NOT_FOUND` and 0 otherwise | 2 slots and 3 slots | k-induction, depth 16 | proved |
 
 The bounded check of the whole command processor from descriptor memory
 (`cmd_order`, rings of 4, depth 28) is kept, run by name only, and is not a
@@ -355,18 +355,18 @@ given below.
 
 | Step | Result | Wall time (s) |
 |---|---|---|
-| `make lint` | pass | 1,006 |
-| `make elab` | pass | 16 |
-| `make test`: 126 runs, 669 tests, 707 model self-checks, 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed only by the misses that they name | 1,135 |
-| `make mutants-ci`: 87 rows, 77 killed, 10 equivalent or waived | pass | 1,194 |
-| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 484 |
-| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 332 |
-| `make bp-list-short` | known issue: the SCL share or the iteration count missed, every other target met | 311 |
-| `make quant-short` | pass | 954 |
-| `make far-short` | pass | 248 |
-| `make formal`: every task | pass | 1,283 |
-| `make coverage`: lines 99.6 %, branches 99.1 %, 232 of 232 cover-point bins | pass | 1,181 |
-| `make ci` | pass | 1,283 |
+| `make lint` | pass | 1,184 |
+| `make elab` | pass | 28 |
+| `make test`: 129 runs, 695 tests, 707 model self-checks, 39 header checks | pass; `top_uci_wait_r30`, `top_uci_regime` and `top_uci_aging_steady` failed only by the misses that they name | 1,696 |
+| `make mutants-ci`: 87 rows, 77 killed, 10 equivalent or waived | pass | 1,752 |
+| `make bler-short`: gaps of 0.06 dB (E = 216) and 0.15 dB (E = 864) at 1,000 codewords a point | pass | 533 |
+| `make bp-target-short`: 91.3 % and 81.2 % resolved, 5.02 and 6.92 iterations | pass | 346 |
+| `make bp-list-short` | known issue: the SCL share or the iteration count missed, every other target met | 345 |
+| `make quant-short` | pass | 1,092 |
+| `make far-short` | pass | 281 |
+| `make formal`: every task | pass | 1,822 |
+| `make coverage`: lines 99.6 %, branches 99.2 %, 232 of 232 cover-point bins | pass | 1,770 |
+| `make ci` | pass | 1,822 |
 
 ## Reference code
 
@@ -398,10 +398,14 @@ hang.
   synthesis settings, and was not reached in this build. Syntheses of nearly
   equal RTL differed by up to 150 ps. The routed unit layouts are the
   sign-off (see the layout misses below).
-- `make ci` took 1,283 s on 8 cores in the last full run of this build,
-  within the half hour that CI aims at (review R40), but 2,867 s in release
-  1.5's run on a more loaded machine, so the half hour is not held under
-  load.
+- `make ci` took 1,822 s on 8 cores in the last full run of this build,
+  22 s over the half hour that CI aims at (review R40), against 1,283 s for
+  release 1.5.1. Its steps share the cores, and `make formal` set the
+  length: the scheduler proof's three-slot task took 1,160 s and its cover
+  1,121 s there, against 188 s and 45 s on an idle machine (`make
+  formal-tasks`), and `make coverage` now runs two more top-level runs.
+  Release 1.5's run took 2,867 s on a more loaded machine, so the half hour
+  is not held under load.
 - Hold slack at BC is thin on `tmg_err` (+3.68 ps), `tmg_cmd` (+9.67 ps),
   `tmg_ratercv` (+9.83 ps), `tmg_bp` (+9.97 ps) and `tmg_uci_enc` (+10.15 ps), against 10 ps of hold uncertainty in the
   SDC. No DRC beyond the router's own count was run, as the kit has no
